@@ -1,0 +1,182 @@
+Catalpa-PTS design
+==================
+
+This page describes the units inside ``cpt_top`` and the signals that pass
+between them. What is visible at the block's ports and registers is specified
+in the interface document. The types named here are in ``cpt_pkg``, and the
+connections are exactly those of ``rtl/cpt_top.sv``.
+
+There is one clock. Every unit except the context guard runs on the block
+reset. The context guard keeps its PHY settings on the PHY reset and the rest
+of its state on the block reset. Every signal in the tables below is driven
+from a flop unless the table says it is combinational.
+
+Units
+-----
+
+.. code-block:: text
+
+      APB ──► cpt_regs ──cfg──► all units           events ──► cpt_seq
+                 │  ▲                                            │  ▲
+        patch    │  │ status                          fetch/CAM  │  │ word
+        window ──┤  └────────────── cpt_ctx ◄── setting writes ──┤  │
+                 ▼                    │ ▲     result writes      ▼  │
+             cpt_patch ◄── safe ──────┘ │                       cpt_cfc
+                 │ overlay banks       │ setting writes            │ err, checkpoint
+                 ▼                     │                           ▼
+              cpt_seq ── commands ──► cpt_dce ── descriptors ──► cpt_pat ──► cpt_edge
+                                       │ DFI                        ▲ capture
+                                       ▼                            │
+                                  controller, PHY ─────────────────┘
+
+=============  ==============================================================
+Unit           Job
+=============  ==============================================================
+``cpt_seq``    Three-stage fetch, decode and execute, registers, flags, loop
+               counters, call stack, wait timer, event latch.
+``cpt_cfc``    Signature and adjusting registers, enter-exit FSM, body count,
+               timeout, signature stack, error classes, counters and logs.
+``cpt_ctx``    Live and committed PHY settings, write buffer, result RAM port.
+``cpt_patch``  Overlay banks, redirect CAM, shadow loading, CRC-32, swap.
+``cpt_dce``    DFI handshakes, command mux, request queue, timing, refresh.
+``cpt_pat``    Pattern generation, capture compare, majority accumulation.
+``cpt_edge``   Point executor, sweep engine, tracking engine.
+``cpt_regs``   APB slave, registers, interrupts.
+=============  ==============================================================
+
+Pipeline of the sequencer
+-------------------------
+
+Fetch presents an address to the ROM and to the overlay fetch port of the
+patch manager. Both return the word one cycle later. Decode checks parity,
+classifies the word and reads the register file. Execute runs the ALU, issues
+unit requests and resolves block-ending instructions. A taken branch resolves
+in execute in cycle t, the target address is registered and presented in cycle
+t+1, and the target's SIGD is in decode in cycle t+2. The two words behind the
+branch are flushed, so a taken branch costs two bubbles.
+
+The redirect CAM is searched on every next-PC candidate (PC + 1, branch
+target, return address, vector) in parallel with the branch decision. The
+sequencer drives ``cam_key_o`` combinationally and the patch manager answers
+``cam_result_i`` combinationally, so the path from execute to the RAM address is
+a compare and a mux.
+
+A word is handed to the checker (``cfc_word_o.valid``) in the cycle it moves
+from decode to execute, that is when decode holds a valid word, execute is not
+stalled, and no flush happens in that cycle. A flushed word never reaches the
+checker. A word that fails parity or has an undefined opcode is handed to the
+checker but never executes.
+
+Unit interfaces
+---------------
+
+Unit registers
+~~~~~~~~~~~~~~
+
+``MOVR`` and ``MOVW`` use one request bus, ``ureg_req``, driven by the sequencer
+in its execute stage for exactly one cycle. The unit that owns the space in
+``ureg_req.addr.space`` acts on it. A write takes effect at the end of the
+request cycle. A read is answered in the next cycle with ``ureg_rsp.valid`` and
+the data. Every unit drives zero on ``ureg_rsp`` when it is not answering, and
+the top level ORs the responses. A read of an unassigned index returns zero.
+The sequencer answers ``SpaceSeq`` itself, the context guard ``SpacePhy``, the
+checker ``SpaceCfc``, the command engine ``SpaceDce``, pattern and compare
+``SpacePat``, the edge unit ``SpaceEdge`` and the registers ``SpaceRegs``.
+
+Setting writes
+~~~~~~~~~~~~~~
+
+The sequencer and the edge unit each drive a ``phy_wr_t`` into the context
+guard and hold it until ``wr_ready_o`` is high. They are never valid together.
+``wr_ready_o`` is low while ``bursts_busy_i`` is high (the capture interlock).
+An accepted write with ``set_ok_i`` high updates every masked live code at the
+end of the accept cycle, and ``set_change_o`` pulses in the next cycle if any
+code changed. An accepted write with ``set_ok_i`` low changes nothing and
+pulses ``win_err_o``.
+
+Checkpoints, commits and restores
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``chkpt`` is a one-cycle pulse from the checker. It commits every write-buffer
+entry accepted up to and including its cycle. It copies the live settings to
+the committed ones only if a ``SETC`` instruction executed since the last
+commit or restore (``commit_arm`` pulses when it does). Other checkpoints
+commit results and status only, so trial settings of a sweep never become the
+recovery point.
+
+``err`` is a one-cycle pulse of ``err_t`` from the checker, which collects every
+error source and classifies it. Every unit acts on it at the clock edge that
+ends the pulse: the guard copies committed to live and drops uncommitted buffer
+entries, the sequencer flushes and enters the recovery vector, the engine drops
+unissued commands and withdraws a pending window request, pattern and compare
+discards the captures of bursts already issued, the edge unit aborts, and the
+patch manager falls back to the ROM if ``in_patched`` is high and the class is a
+control-flow fault.
+
+Write buffer
+~~~~~~~~~~~~
+
+``wb_wr`` carries a result RAM write, a status write or an interrupt-cause
+write. It is held until ``wb_wr_ready_o``. ``wb_rd`` is held until
+``wb_rd_rsp_o.valid`` pulses with the data, which is the youngest buffer entry
+to the same RAM address or else the RAM word. The guard drains committed
+entries one per cycle in order. A drained RAM entry goes to the RAM. A drained
+status or interrupt-cause entry leaves on ``stat_wr_o`` to the registers in the
+same cycle. ``wb_empty_o`` is high when the buffer holds no entry.
+
+Command requests
+~~~~~~~~~~~~~~~~
+
+``dce_req_t`` is held until the engine's ready. The engine takes requests from
+the edge unit while ``edge_owner_i`` is high and from the sequencer otherwise.
+``DceRelease`` is queued like a command, so a release waits behind every
+earlier command. The engine executes it once every owed refresh is paid, the
+timings that gate the controller's next command and SETTLE since the last
+setting change have run out, no burst is outstanding and the live settings
+equal the committed ones (``dirty_i`` low).
+
+``win_req`` is a one-cycle pulse from ``WREQ``. ``win_done`` pulses once when the
+window is granted (``granted`` high) or when the grant bound expires
+(``granted`` low). An error while the request is pending withdraws it and no
+``win_done`` follows.
+
+Descriptors and captures
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine pulses ``desc`` in the cycle it drives a training read, an MPR read
+or a leveling pulse onto the PHY side. ``first`` and ``last`` mark the first and
+last burst of a group. For a training write, ``wr_data_req`` pulses one cycle
+before the WR command appears on ``dfi_phy_cmd_o``, and pattern and compare
+drives the write data in the cycle the command appears. The PHY returns one
+capture per descriptor, in order. At the capture of a ``last`` descriptor,
+pattern and compare pulses ``grp_result`` with the per-bit pass vector (a bit
+passes when its clean-burst count reaches the majority threshold), the per-lane
+status (leveling feedback or gate status, by the same majority) and the
+all-pass and any-pass flags over the active bits. ``bursts_busy`` is high while a
+descriptor waits for its capture.
+
+Edge unit
+~~~~~~~~~
+
+``edge_start`` pulses with a ``sweep_mode_e`` and ``track_start`` pulses for a
+tracking pass. The edge unit raises ``owner_o`` for the whole pass, issues its
+own groups and setting writes, and pulses ``done_o`` at the end, which is the
+``EvSweep`` event. ``tick_o`` pulses at every tracking interval.
+
+Patch manager
+~~~~~~~~~~~~~
+
+``fetch_en_i`` and ``fetch_addr_i`` read the active bank, with data one cycle
+later. ``swap_o`` pulses in the cycle the banks flip. The sequencer flushes
+fetch and decode in the next cycle and refetches from the PC after its
+waiting instruction. The swap happens only when ``seq_safe_i`` (waiting on
+events at call depth zero, PC in the ROM, no recovery under way),
+``win_idle_i`` and ``wb_empty_i`` are all high.
+
+Events
+~~~~~~
+
+``events`` is a vector of one-cycle pulses indexed by ``event_e``. The sequencer
+latches them into a pending register. ``WAITE`` ends when a pending event is in
+its mask. It clears the pending bits in the mask and keeps them in
+``SeqIdxEvents`` for ``MOVR``.

@@ -1,0 +1,6 @@
++incdir+${CPT_ROOT}/rtl
+${CPT_ROOT}/rtl/cpt_pkg.sv
+${CPT_ROOT}/rtl/cpt_ucode_pkg.sv
+${CPT_ROOT}/rtl/cpt_rst_sync.sv
+${CPT_ROOT}/rtl/cpt_ram_1p.sv
+${CPT_ROOT}/rtl/cpt_ucode_rom.sv
