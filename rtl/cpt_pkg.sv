@@ -12,6 +12,8 @@ package cpt_pkg;
   localparam int unsigned NumTaps = 1 << DelayW;
   localparam int unsigned NumBanks = 16;
 
+  typedef logic [DelayW-1:0] code_t;
+
   // Microcode geometry
   localparam int unsigned WordW = 32;
   localparam int unsigned PcW = 12;
@@ -435,6 +437,74 @@ package cpt_pkg;
   localparam logic [11:0] SeqIdxLoop0 = 12'h004;
   localparam logic [11:0] SeqIdxDepth = 12'h008;
 
+  // SpaceRegs indices (read only)
+  localparam logic [11:0] RegsIdxParam0 = 12'h000;
+  localparam logic [11:0] RegsIdxCmd = 12'h010;
+  localparam logic [11:0] RegsIdxRetryLimit = 12'h011;
+  localparam logic [11:0] RegsIdxErrLimit = 12'h012;
+  localparam logic [11:0] RegsIdxTrackCfg = 12'h013;
+
+  // SpaceCfc indices (read only); counters at CfcIdxCount0 + class
+  localparam logic [11:0] CfcIdxLastClass = 12'h000;
+  localparam logic [11:0] CfcIdxLastPc = 12'h001;
+  localparam logic [11:0] CfcIdxConsecutive = 12'h002;
+  localparam logic [11:0] CfcIdxInPatched = 12'h003;
+  localparam logic [11:0] CfcIdxCount0 = 12'h010;
+
+  // SpaceDce indices
+  localparam logic [11:0] DceIdxOwed = 12'h000;
+  localparam logic [11:0] DceIdxWinKind = 12'h001;
+  localparam logic [11:0] DceIdxHold = 12'h002;
+
+  // SpacePat indices: configuration, then results of the last group
+  localparam logic [11:0] PatIdxMode = 12'h000;
+  localparam logic [11:0] PatIdxThreshold = 12'h001;
+  localparam logic [11:0] PatIdxMprPattern = 12'h002;
+  localparam logic [11:0] PatIdxSeed0 = 12'h010;
+  localparam logic [11:0] PatIdxLanePass0 = 12'h020;
+  localparam logic [11:0] PatIdxLaneStatus = 12'h028;
+  localparam logic [11:0] PatIdxFlags = 12'h029;
+
+  typedef enum logic [1:0] {
+    PatMpr    = 2'd0,
+    PatPrbs7  = 2'd1,
+    PatPrbs15 = 2'd2
+  } pat_mode_e;
+
+  // SpaceEdge indices: sweep configuration, per-bit and per-lane results
+  localparam logic [11:0] EdgeIdxStartTap = 12'h000;
+  localparam logic [11:0] EdgeIdxEndTap = 12'h001;
+  localparam logic [11:0] EdgeIdxBursts = 12'h002;
+  localparam logic [11:0] EdgeIdxVrefIndex = 12'h003;
+  localparam logic [11:0] EdgeIdxLaneMask = 12'h004;
+  localparam logic [11:0] EdgeIdxProbeOffset = 12'h005;
+  localparam logic [11:0] EdgeIdxStatus = 12'h00F;
+  localparam logic [11:0] EdgeIdxBit0 = 12'h100;
+  localparam logic [11:0] EdgeIdxLane0 = 12'h200;
+  localparam logic [11:0] EdgeIdxVrefLane0 = 12'h300;
+
+  // Per-bit sweep result as read through EdgeIdxBit0 + bit
+  typedef struct packed {
+    logic [12:0] unused;
+    logic        found;
+    logic        at_last;
+    logic        at_zero;
+    logic [1:0]  pad_b;
+    code_t       right;
+    logic [1:0]  pad_a;
+    code_t       left;
+  } edge_bit_result_t;
+
+  // Per-lane sweep result as read through EdgeIdxLane0 + lane
+  typedef struct packed {
+    logic [22:0] unused;
+    logic        found;
+    logic        pad;
+    logic        at_last;
+    logic        at_zero;
+    code_t       tap;
+  } edge_lane_result_t;
+
   // Unit register access: request in cycle t, read data in cycle t+1
   typedef struct packed {
     logic        valid;
@@ -451,8 +521,6 @@ package cpt_pkg;
   // ---------------------------------------------------------------------------
   // PHY settings
   // ---------------------------------------------------------------------------
-
-  typedef logic [DelayW-1:0] code_t;
 
   typedef struct packed {
     code_t [MaxBits-1:0]  rd_dq;
@@ -503,6 +571,7 @@ package cpt_pkg;
     logic              stall;
     logic              vector;
     logic              buf_write;
+    logic              buf_overflow;
     logic              job_end;
     logic              commit_arm;
     logic [DepthW-1:0] depth;
