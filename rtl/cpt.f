@@ -2,5 +2,7 @@
 ${CPT_ROOT}/rtl/cpt_pkg.sv
 ${CPT_ROOT}/rtl/cpt_ucode_pkg.sv
 ${CPT_ROOT}/rtl/cpt_rst_sync.sv
+${CPT_ROOT}/rtl/cpt_sync.sv
+${CPT_ROOT}/rtl/cpt_rst_ctrl.sv
 ${CPT_ROOT}/rtl/cpt_ram_1p.sv
 ${CPT_ROOT}/rtl/cpt_ucode_rom.sv

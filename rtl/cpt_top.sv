@@ -65,6 +65,7 @@ module cpt_top
   // Resets
   logic rst_n;
   logic phy_rst_n;
+  logic blk_iso;
 
   // Fetch
   logic                               rom_en;
@@ -173,16 +174,13 @@ module cpt_top
   // Resets
   // ---------------------------------------------------------------------------
 
-  cpt_rst_sync u_rst_sync_blk (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
-  );
-
-  cpt_rst_sync u_rst_sync_phy (
-    .clk_i  (clk_i),
-    .rst_ni (phy_rst_ni),
-    .rst_no (phy_rst_n)
+  cpt_rst_ctrl u_rst_ctrl (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .phy_rst_ni (phy_rst_ni),
+    .phy_rst_no (phy_rst_n),
+    .blk_iso_o  (blk_iso),
+    .blk_rst_no (rst_n)
   );
 
   // ---------------------------------------------------------------------------
@@ -289,6 +287,7 @@ module cpt_top
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .phy_rst_ni     (phy_rst_n),
+    .blk_iso_i      (blk_iso),
     .seq_wr_i       (seq_phy_wr),
     .edge_wr_i      (edge_phy_wr),
     .wr_ready_o     (phy_wr_ready),
