@@ -1,0 +1,159 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+faults they could show. A second reading of the plan added the cases R1 to R5.
+Each row gives the failing case, its severity, the fix that went into the
+design, and the test or run that covers it. A test that does not exist yet is
+marked "not yet written" and is listed in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A guarded loop needs two adjusting words in the block before it under
+       the single-predecessor rule of the reference method, so a clean run
+       with the guard taken raises a signature error.
+     - High
+     - The assembler solves adjusting words per class of joined exit and
+       entry sides and checks every edge before it emits anything.
+     - ``ucode/tests`` (guarded, nested and multi-exit loops, calls);
+       clean runs in ``make test``
+   * - 2
+     - The refresh timer fires during write leveling, MPR reads or VrefDQ
+       training, where DDR4 forbids refresh.
+     - High
+     - A refresh hold set by the microcode, up to eight owed refreshes, a
+       refresh-owed event, payback outside the mode, and an error on the ninth.
+     - ``dce_unit`` (hold, owed, payback, ninth); rank model flags REF in a
+       forbidden mode in every top-level test
+   * - 3
+     - A bank swap while the idle wait has already decoded the next SIGD:
+       the flushed SIGD is decoded again and the checker reports header words
+       out of order.
+     - High
+     - Words reach the checker only as they leave decode for execute, so
+       flushed words never change its state.
+     - ``seq_unit`` (swap flush); live swap test not yet written
+   * - 4
+     - Results, DONE and an interrupt are written and the job jumps on, so
+       firmware reads results before they drain; or a release followed by a
+       wait never commits.
+     - Medium
+     - A waiting instruction's block checkpoints before the wait. Status and
+       interrupt-cause words go through the write buffer behind the results.
+     - ``ctx_unit`` (ordering of drained entries); ``wl_basic`` reads every
+       result when the interrupt is seen
+   * - 5
+     - Firmware writes the shadow bank while a verified patch is pending, so
+       unverified words become active at the swap.
+     - Medium
+     - Shadow writes are refused from ACTIVATE until the swap or a cancel.
+       PENDING is reported on its own.
+     - ``patch_unit`` (writes during verify, pending and the swap cycle);
+       ``patch_reject``
+   * - 6
+     - The controller's first command after a release lands inside tRFC,
+       tMOD, tRP or SETTLE of the block's last command.
+     - High
+     - The release waits for every timing that gates the controller's next
+       command and for SETTLE since the last setting change.
+     - ``dce_unit``; the controller model checks its first command after every
+       release in every top-level test
+   * - 7
+     - A persistent fault reaches the error limit inside a tracking window in
+       MPR mode and the sequencer halts holding the bus without refresh.
+     - High
+     - Recovery restores the modes and releases before halting. If that exit
+       faults, the engine keeps refreshing unless the hold is set.
+     - Not yet written
+   * - 8
+     - An overlay block with a wrong adjusting word jumps back into the ROM,
+       the signature error fires with the PC in the ROM, and no fallback
+       happens.
+     - High
+     - A sticky bit records that the job fetched from the overlay, and any
+       control-flow fault while it is set causes a fallback.
+     - ``cfc_unit`` (sticky bit); ``patch_unit`` (fallback); top-level test not
+       yet written
+   * - 9
+     - A block reset while the controller serves I/O resets every delay and
+       Vref code and corrupts live traffic.
+     - Medium
+     - The PHY settings reset only on ``phy_rst_ni``.
+     - ``ctx_unit`` (each reset alone); ``reset_each``
+   * - 10
+     - A patch redirects the idle wait into the overlay, so the PC is never in
+       the ROM at a wait and no later patch can be swapped in.
+     - Medium
+     - The vectors, the recovery routine and the idle loop lie in a protected
+       ROM range, and the patch manager rejects entries inside it.
+     - ``patch_unit`` (protected range rejection)
+   * - 11
+     - Tracking moves only read delays, so drift on the write path would pass
+       two taps after about 60,000 cycles.
+     - Medium
+     - The modeled drift is each lane's read DQS timing, which moves the gate
+       and read DQ centers. The write path is static in the rank model.
+     - Drift test not yet written
+   * - 12
+     - A return address flipped during a long sweep wait is caught only at
+       the return, far beyond a timeout bound counted from the upset.
+     - Medium
+     - Detection latency is counted from the first divergent fetch.
+     - Fault campaign not yet written
+   * - 13
+     - Each tracking probe waits for its captures and SETTLE, so a window
+       passes 200 cycles when the capture latency exceeds 31 cycles.
+     - Medium
+     - The capture latency is limited to 24 cycles and SETTLE to 8.
+     - Tracking window test at the limits not yet written
+   * - R1
+     - A retraining job writes a trial Vref and waits; the wait's checkpoint
+       commits the trial Vref, and an abort or error then hands it to live
+       traffic. A tracking probe has the same hole.
+     - High
+     - PHY settings are committed only at the first checkpoint after a
+       ``SETC`` instruction. Other checkpoints commit results and status
+       only. A window is released only when live equals committed.
+     - ``ctx_unit`` (arm and commit); top-level abort test not yet written
+   * - R2
+     - A pending release strands a queued MR6 write and owed refreshes when
+       it waits only for timings, or deadlocks when it waits for an empty
+       queue.
+     - High
+     - The release is a queued command, ordered behind every earlier command
+       and every owed refresh.
+     - ``dce_unit`` (release ordering case)
+   * - R3
+     - Sixteen result writes and one status write in a block fill the write
+       buffer with uncommitted entries, and the sequencer stalls with no
+       timeout.
+     - High
+     - Every buffer entry of a block counts against the limit of 16. The
+       sequencer does not issue a seventeenth and the checker raises WINDOW.
+       The assembler checks the same limit.
+     - ``cfc_unit`` (17 writes); ``seq_unit``
+   * - R4
+     - A block reset inside a tracking window leaves probe delays at the PHY
+       and the first checkpoint after reset commits them.
+     - High
+     - The block reset isolates the settings and restores live from
+       committed one cycle before the block enters reset, and the commit arm
+       is cleared by reset.
+     - ``ctx_unit`` (block reset in mid-traffic); ``reset_each``
+   * - R5
+     - The asynchronous assertion of the block reset collapses the write,
+       commit and restore controls of the settings mid-cycle and corrupts a
+       code.
+     - High
+     - The block reset is asserted synchronously, after a synchronizer on
+       the PHY reset domain, with the settings isolated one cycle earlier.
+     - ``ctx_unit``; ``reset_each``

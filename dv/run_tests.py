@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Run simulation tests from a test list and print a pass/fail summary."""
+
+import argparse
+import os
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+
+def parse_list(path):
+    """Each line: name flist top seed known [PARAM=V ...] [+plusarg ...]."""
+    tests = []
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        words = line.split()
+        if len(words) < 5 or words[4] not in ("yes", "no"):
+            sys.exit(f"{path}:{number}: cannot parse test line")
+        params = [w for w in words[5:] if not w.startswith("+")]
+        plusargs = [w for w in words[5:] if w.startswith("+")]
+        tests.append({
+            "name": words[0], "flist": words[1], "top": words[2],
+            "seed": words[3], "known": words[4] == "yes",
+            "params": params, "plusargs": plusargs,
+        })
+    return tests
+
+
+def command(test, template, param_format):
+    params = []
+    for item in test["params"]:
+        name, value = item.split("=", 1)
+        params.append(param_format.format(name=name, value=value))
+    return template.format(flist=str(ROOT / test["flist"]), top=test["top"],
+                           seed=test["seed"], params=" ".join(params),
+                           plusargs=" ".join(test["plusargs"]))
+
+
+def passed(result, log_text):
+    """A test passes only if it exits 0 and prints its own PASSED line."""
+    if result != 0:
+        return False
+    for line in log_text.splitlines():
+        if line.startswith("TEST ") and line.rstrip().endswith(" PASSED"):
+            return True
+    return False
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("lists", nargs="+")
+    parser.add_argument("--only", default="")
+    parser.add_argument("--out", default=str(ROOT / "build" / "test"))
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    template = os.environ.get("SIM_TEMPLATE")
+    param_format = os.environ.get("SIM_PARAM")
+    if not template or not param_format:
+        sys.exit("SIM_TEMPLATE and SIM_PARAM must come from the make include")
+
+    env = dict(os.environ, CPT_ROOT=str(ROOT))
+    tests = [t for lst in args.lists for t in parse_list(lst)]
+    if args.only:
+        tests = [t for t in tests if t["name"] == args.only]
+        if not tests:
+            sys.exit(f"no test named {args.only}")
+
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    failures = []
+    for test in tests:
+        rundir = Path(args.out) / test["name"]
+        rundir.mkdir(parents=True, exist_ok=True)
+        cmd = command(test, template, param_format)
+        start = time.time()
+        try:
+            proc = subprocess.run(shlex.split(cmd), cwd=rundir, env=env,
+                                  stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                  text=True, timeout=args.timeout)
+            code, text = proc.returncode, proc.stdout
+        except subprocess.TimeoutExpired as expired:
+            code, text = -1, (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
+        (rundir / "run.log").write_text(f"$ {cmd}\n{text}")
+        ok = passed(code, text)
+        seconds = time.time() - start
+        if ok:
+            state = "PASS"
+            counts["passed"] += 1
+        elif test["known"]:
+            state = "KNOWN-FAIL"
+            counts["known"] += 1
+        else:
+            state = "FAIL"
+            counts["failed"] += 1
+            failures.append(test["name"])
+        print(f"{state:10s} {test['name']:32s} {seconds:7.1f} s  {rundir / 'run.log'}", flush=True)
+
+    print(f"tests: {counts['passed']} passed, {counts['failed']} failed, "
+          f"{counts['known']} known failures listed in doc/known_issues.rst")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["failed"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,23 @@
+# Team tool commands. Everything that names the simulator, synthesis, the router
+# or the equivalence checker lives here; the project Makefile uses only these
+# variables.
+
+# Simulator: {flist} {top} {seed} {params} {plusargs} are filled in by dv/run_tests.py
+SIM_TEMPLATE ?= poppy sim -f {flist} --top {top} --seed {seed} {params} {plusargs}
+SIM_PARAM ?= -G{name}={value}
+SIM_TOOL ?= poppy
+
+# Synthesis lint for make elab
+ELAB_LINT ?= gatesyn lint --rules chip --no-latches --check-all
+ELAB_TOOL ?= gatesyn
+
+# Synthesis, equivalence and layout
+SYNTH_TOOL ?= gatesyn
+EQUIV_TOOL ?= eqcheck
+PNR_EXE ?= /usr/local/bin/laypnr
+
+TOOL_VERSIONS = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+.PHONY: tool-check
+tool-check:
+	@for t in poppy gatesyn; do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
