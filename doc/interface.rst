@@ -325,7 +325,7 @@ Opcode  Mnemonic     Operation
 0x17    HALT         Stop (block end)
 0x18    JMP          PC = target[11:0] (block end)
 0x19    BR           if cond[25:22] then PC = target (block end)
-0x1A    BLC          counter[23:22] -= 1; if not zero then PC = target (block end)
+0x1A    BLC          counter[21:20] -= 1; if not zero then PC = target (block end)
 0x1B    CALL         push PC + 1, PC = target (block end)
 0x1C    RET          PC = pop (block end)
 0x1D    WAITT        wait imm[20:0] or rs[24:21] cycles (block end, waiting)

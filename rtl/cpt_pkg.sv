@@ -141,7 +141,7 @@ package cpt_pkg;
     opcode_e          opcode;
     logic [RegAw-1:0] rd;
     logic             high;
-    logic [5:0]       unused;
+    logic [4:0]       unused;
     logic [15:0]      imm;
   } insn_li_t;
 
@@ -460,6 +460,7 @@ package cpt_pkg;
   localparam logic [11:0] PatIdxMode = 12'h000;
   localparam logic [11:0] PatIdxThreshold = 12'h001;
   localparam logic [11:0] PatIdxMprPattern = 12'h002;
+  localparam logic [11:0] PatIdxCapTimeout = 12'h003;
   localparam logic [11:0] PatIdxSeed0 = 12'h010;
   localparam logic [11:0] PatIdxLanePass0 = 12'h020;
   localparam logic [11:0] PatIdxLaneStatus = 12'h028;
@@ -478,10 +479,13 @@ package cpt_pkg;
   localparam logic [11:0] EdgeIdxVrefIndex = 12'h003;
   localparam logic [11:0] EdgeIdxLaneMask = 12'h004;
   localparam logic [11:0] EdgeIdxProbeOffset = 12'h005;
+  localparam logic [11:0] EdgeIdxBank = 12'h006;
+  localparam logic [11:0] EdgeIdxGateOffset = 12'h007;
   localparam logic [11:0] EdgeIdxStatus = 12'h00F;
   localparam logic [11:0] EdgeIdxBit0 = 12'h100;
   localparam logic [11:0] EdgeIdxLane0 = 12'h200;
   localparam logic [11:0] EdgeIdxVrefLane0 = 12'h300;
+  localparam logic [11:0] EdgeIdxVrefBit0 = 12'h340;
 
   // Per-bit sweep result as read through EdgeIdxBit0 + bit
   typedef struct packed {
@@ -497,7 +501,7 @@ package cpt_pkg;
 
   // Per-lane sweep result as read through EdgeIdxLane0 + lane
   typedef struct packed {
-    logic [22:0] unused;
+    logic [21:0] unused;
     logic        found;
     logic        pad;
     logic        at_last;
