@@ -1,0 +1,500 @@
+"""Assembler tests: signatures, redirects, parity, CRC and the ROM itself."""
+
+import os
+import random
+import sys
+import tempfile
+import unittest
+import zlib
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+sys.path.insert(0, ROOT)
+sys.path.insert(0, HERE)
+
+from ucode import cpt_asm  # noqa: E402
+import hwcheck  # noqa: E402
+
+VECTORS = """
+.protected begin
+.org 0x000
+reset:
+    jmp main
+.org 0x004
+recovery:
+    jmp main
+.protected end
+"""
+
+
+def assemble(body, seed=1):
+    with tempfile.NamedTemporaryFile("w", suffix=".s", delete=False) as f:
+        f.write(VECTORS + body)
+        path = f.name
+    try:
+        prog = cpt_asm.Program(path)
+        return cpt_asm.RomImage(prog, seed)
+    finally:
+        os.unlink(path)
+
+
+def check_rom(test, rom, walks=True):
+    machine = hwcheck.Machine(rom.words)
+    blocks = hwcheck.blocks_of(rom.words, 0)
+    edges = hwcheck.static_edges(machine, blocks)
+    test.assertGreater(edges, 0)
+    if walks:
+        seen = hwcheck.random_walks(machine, [0x000, 0x004], range(20))
+        test.assertTrue(seen)
+    return machine, blocks
+
+
+class Signatures(unittest.TestCase):
+
+    def test_guarded_loop(self):
+        # P branches to X or falls into L; L loops and exits to E; E jumps to X
+        rom = assemble("""
+main:
+    li r1, 3
+    cmpi r2, 0
+    br z, x
+loop:
+    subi r1, r1, 1
+    cmpi r1, 0
+    br nz, loop
+e:
+    jmp x
+x:
+    halt
+""")
+        check_rom(self, rom)
+        p = rom.prog.labels["main"]
+        # The paper's rule would need two A values in P; per class one works
+        self.assertEqual(p.s ^ p.a ^ rom.prog.labels["x"].d,
+                         rom.prog.labels["x"].s)
+        self.assertEqual(p.s ^ p.a ^ rom.prog.labels["loop"].d,
+                         rom.prog.labels["loop"].s)
+
+    def test_nested_loops(self):
+        rom = assemble("""
+main:
+    loop lc0, 4
+outer:
+    loop lc1, 8
+inner:
+    addi r2, r2, 1
+    blc lc1, inner
+inner_done:
+    blc lc0, outer
+done:
+    halt
+""")
+        check_rom(self, rom)
+
+    def test_multi_exit_loop(self):
+        rom = assemble("""
+main:
+    li r1, 10
+head:
+    cmpi r1, 5
+    br z, exit_a
+mid:
+    cmpi r2, 0
+    br nz, exit_b
+tail:
+    subi r1, r1, 1
+    jmp head
+exit_a:
+    jmp out
+exit_b:
+    jmp out
+out:
+    halt
+""")
+        check_rom(self, rom)
+
+    def test_calls_two_deep(self):
+        rom = assemble("""
+main:
+    call outer_fn
+after:
+    call leaf
+after2:
+    halt
+outer_fn:
+    li r1, 1
+    call leaf
+outer_ret:
+    cmpi r1, 0
+    br z, outer_alt
+outer_end:
+    ret
+outer_alt:
+    ret
+leaf:
+    addi r1, r1, 1
+    ret
+""")
+        machine, _ = check_rom(self, rom)
+        for name in ("outer_fn", "leaf"):
+            block = rom.prog.labels[name]
+            self.assertEqual(block.d, block.s)
+        visited = set(machine.walk(0, 50, random.Random(3)))
+        self.assertIn(rom.prog.labels["leaf"].addr, visited)
+
+    def test_two_successors_with_different_adjustments(self):
+        # X is entered from P and from Q; Y only from P. The paper's rule
+        # (d_X from one chosen predecessor, A set on the others) needs two
+        # values of A_P here.
+        rom = assemble("""
+main:
+    cmpi r1, 0
+    br z, q
+p:
+    cmpi r2, 0
+    br z, x
+y:
+    halt
+q:
+    jmp x
+x:
+    halt
+""")
+        check_rom(self, rom)
+
+    def test_wrong_signature_is_caught(self):
+        rom = assemble("""
+main:
+    cmpi r1, 0
+    br z, other
+fall:
+    halt
+other:
+    halt
+""")
+        main = rom.prog.labels["main"]
+        main.a ^= 0x0100
+        with self.assertRaises(cpt_asm.AsmError):
+            cpt_asm.check_edges(rom.edges)
+        # The independent model sees the same fault in a corrupted image
+        words = list(rom.words)
+        words[main.addr + 2] = cpt_asm.parity_fix(words[main.addr + 2] ^ 0x100)
+        machine = hwcheck.Machine(words)
+        with self.assertRaises(hwcheck.CheckError):
+            hwcheck.static_edges(machine, hwcheck.blocks_of(words, 0))
+
+    def test_illegal_edge_is_detected(self):
+        rom = assemble("""
+main:
+    cmpi r1, 0
+    br z, a
+b:
+    jmp c
+a:
+    halt
+c:
+    halt
+""")
+        machine = hwcheck.Machine(rom.words)
+        b = rom.prog.labels["b"]
+        a = rom.prog.labels["a"]
+        with self.assertRaises(hwcheck.CheckError):
+            machine.enter(a.addr, b.s, b.a)
+
+    def test_join_jump_and_block_split(self):
+        rom = assemble("""
+main:
+    li r1, 1
+next:
+    halt
+""")
+        main = rom.prog.labels["main"]
+        self.assertTrue(main.join_added)
+        self.assertEqual(len(main.body), 2)
+        check_rom(self, rom)
+
+    def test_write_limit(self):
+        writes = "".join(f"    rwr {i}(r0), r1\n" for i in range(17))
+        with self.assertRaises(cpt_asm.AsmError):
+            assemble("main:\n" + writes + "    halt\n")
+
+
+class Encoding(unittest.TestCase):
+
+    def test_parity_every_word(self):
+        rom = self.rom_image()
+        for word in rom.words:
+            self.assertTrue(hwcheck.parity_ok(word), f"{word:08x}")
+
+    def test_fields(self):
+        rom = assemble("""
+main:
+    movw phy.wr_dqs[lane 2], r3
+    movr r4, phy.rd_dq[bit 17]
+    movw phy.wr_dqs[all], r1
+    movr r5, edge.lane[1]
+    movr r6, regs.param3
+    rwr 0xF0(r0), r7
+    stat status, 0x0201, end
+    waite cmd, tick
+main2:
+    halt
+""")
+        body = rom.words[rom.prog.labels["main"].addr + 3:]
+        strip = lambda w: w & 0x7FFFFFFF  # noqa: E731
+        self.assertEqual(strip(body[0]), (0x08 << 26) | (3 << 22) | (1 << 12)
+                         | (2 << 9) | (1 << 7) | 2)
+        self.assertEqual(strip(body[1]), (0x07 << 26) | (4 << 22) | (1 << 12)
+                         | (0 << 9) | (0 << 7) | 17)
+        self.assertEqual(strip(body[2]), (0x08 << 26) | (1 << 22) | (1 << 12)
+                         | (2 << 9) | (2 << 7))
+        self.assertEqual(strip(body[3]), (0x07 << 26) | (5 << 22) | (2 << 12)
+                         | 0x201)
+        self.assertEqual(strip(body[4]), (0x07 << 26) | (6 << 22) | (5 << 12)
+                         | 3)
+        self.assertEqual(strip(body[5]), (0x0A << 26) | (7 << 14) | 0xF0)
+        self.assertEqual(strip(body[6]), (0x0B << 26) | (1 << 23) | 0x0201)
+        self.assertEqual(strip(body[7]), (0x1E << 26) | 0x03)
+
+    def test_crc_known_value(self):
+        words = [int.from_bytes(b"1234", "little"),
+                 int.from_bytes(b"5678", "little")]
+        self.assertEqual(cpt_asm.crc32_words(words), 0x9AE0DAAF)
+
+    def rom_image(self):
+        prog = cpt_asm.Program(os.path.join(ROOT, "ucode", "rom.s"))
+        return cpt_asm.RomImage(prog, cpt_asm.DEFAULT_SEED)
+
+
+class Rom(unittest.TestCase):
+
+    @classmethod
+    def setUpClass(cls):
+        prog = cpt_asm.Program(os.path.join(ROOT, "ucode", "rom.s"))
+        cls.rom = cpt_asm.RomImage(prog, cpt_asm.DEFAULT_SEED)
+
+    def test_vectors(self):
+        labels = self.rom.prog.labels
+        self.assertEqual(labels["reset"].addr, 0x000)
+        self.assertEqual(labels["reset"].size, 4)
+        self.assertEqual(labels["recovery"].addr, 0x004)
+
+    def test_protected_range(self):
+        labels = self.rom.prog.labels
+        lo, hi = self.rom.prot_lo, self.rom.prot_hi
+        for name in ("reset", "recovery", "rec_halt", "idle", "idle_track",
+                     "idle_return"):
+            self.assertTrue(lo <= labels[name].addr <= hi, name)
+        for name in ("job_wl", "wl_cfg", "wl_results", "dispatch_job",
+                     "job_track"):
+            self.assertGreater(labels[name].addr, hi, name)
+
+    def test_edges_and_walks(self):
+        machine, blocks = check_rom(self, self.rom, walks=False)
+        seen = hwcheck.random_walks(machine, [0x000, 0x004], range(200),
+                                    steps=300)
+        self.assertGreater(len(seen), len(blocks) * 3 // 4)
+
+    def test_block_write_limit(self):
+        for block in self.rom.prog.blocks:
+            writes = sum(1 for i in block.body
+                         if i.opcode in cpt_asm.WRITE_OPS)
+            self.assertLessEqual(writes, 16)
+
+    def test_rom_id(self):
+        data = b"".join(w.to_bytes(4, "little") for w in self.rom.words)
+        self.assertEqual(self.rom.rom_id, zlib.crc32(data))
+
+
+class Patches(unittest.TestCase):
+
+    @classmethod
+    def setUpClass(cls):
+        prog = cpt_asm.Program(os.path.join(ROOT, "ucode", "rom.s"))
+        cls.rom = cpt_asm.RomImage(prog, cpt_asm.DEFAULT_SEED)
+        cls.sym = {n: b.addr for n, b in prog.labels.items()}
+        cls.prot = (cls.rom.prot_lo, cls.rom.prot_hi)
+
+    def patch(self, text, **kwargs):
+        with tempfile.NamedTemporaryFile("w", suffix=".s", delete=False,
+                                         dir=os.path.join(ROOT, "ucode")) as f:
+            f.write(text)
+            path = f.name
+        try:
+            prog = cpt_asm.Program(path)
+            return cpt_asm.PatchImage(prog, self.rom.words, self.sym,
+                                      self.prot, 5, **kwargs)
+        finally:
+            os.unlink(path)
+
+    def machine(self, patch):
+        cam = []
+        words = patch.cam_words()
+        for i in range(16):
+            lo, hi = words[2 * i], words[2 * i + 1]
+            cam.append((lo & 1, (lo >> 1) & 0x7FF, (lo >> 12) & 0x1FF,
+                        hi & 0xFF, (hi >> 8) & 0xFFFF))
+        return hwcheck.Machine(self.rom.words, patch.image, cam)
+
+    def check_patch(self, patch):
+        machine = self.machine(patch)
+        rom_blocks = hwcheck.blocks_of(self.rom.words, 0)
+        ovl_blocks = hwcheck.blocks_of(patch.image, 0x800)
+        hwcheck.static_edges(machine, rom_blocks)
+        hwcheck.static_edges(machine, ovl_blocks)
+        seen = hwcheck.random_walks(machine, [0x000, 0x004], range(200),
+                                    steps=300)
+        self.assertTrue(any(a >= 0x800 for a in seen))
+        return machine
+
+    def test_whole_block_patch_file(self):
+        patch = self.patch_file("wl_patch_whole.s")
+        self.assertEqual(len(patch.cam), 1)
+        rom_addr, dst, offset, sig = patch.cam[0]
+        self.assertEqual(rom_addr, self.sym["wl_cfg"])
+        self.assertEqual(offset, 0)
+        self.assertEqual(dst.s, self.rom.prog.labels["wl_cfg"].s)
+        self.assertEqual(sig, dst.s)
+        self.check_patch(patch)
+
+    def test_mid_block_patch_file(self):
+        patch = self.patch_file("wl_patch_mid.s")
+        entries = {e[2]: e for e in patch.cam}
+        rom_addr, dst, offset, sig = entries[2]
+        source = self.rom.prog.labels["wl_results"]
+        self.assertEqual(rom_addr, source.addr + 3 + 2)
+        self.assertEqual(sig, source.s)
+        self.assertEqual(source.s ^ source.a ^ dst.d, dst.s)
+        self.check_patch(patch)
+
+    def patch_file(self, name):
+        path = os.path.join(ROOT, "dv", "tests", "cases", name)
+        prog = cpt_asm.Program(path, [os.path.join(ROOT, "ucode")])
+        return cpt_asm.PatchImage(prog, self.rom.words, self.sym, self.prot,
+                                  5)
+
+    def test_overlay_loop_exits_to_rom(self):
+        # A multi-block overlay routine with a loop, leaving at two ROM blocks
+        patch = self.patch("""
+.redirect wl_cfg -> p_cfg
+p_cfg:
+    li r4, 3
+p_loop:
+    subi r4, r4, 1
+    cmpi r4, 0
+    br nz, p_loop
+p_out:
+    cmpi r5, 0
+    br z, p_alt
+p_main:
+    sweep level
+    jmp wl_wait
+p_alt:
+    sweep level
+    jmp wl_wait
+""")
+        self.check_patch(patch)
+
+    def test_mid_block_redirect_with_call(self):
+        patch = self.patch("""
+.redirect wl_check + 5 -> p_mid
+p_mid:
+    call p_helper
+p_back:
+    jmp wl_apply0
+p_helper:
+    li r2, 1
+    ret
+""")
+        self.check_patch(patch)
+        self.assertEqual(patch.cam[0][2], 5)
+
+    def test_conflicting_rom_exits_rejected(self):
+        # p_cfg leaves to wl_exit and falls into p_res, whose entry the
+        # redirect of wl_results fixes to another ROM class
+        with self.assertRaises(cpt_asm.AsmError):
+            self.patch("""
+.redirect wl_cfg -> p_cfg
+.redirect wl_results -> p_res
+p_cfg:
+    cmpi r1, 0
+    br z, wl_exit
+p_res:
+    jmp wl_check
+""")
+
+    def test_protected_redirect_rejected(self):
+        text = """
+.redirect idle -> p_idle
+p_idle:
+    waite cmd
+p_after:
+    jmp idle_cmd
+"""
+        with self.assertRaises(cpt_asm.AsmError):
+            self.patch(text)
+        patch = self.patch(text, allow_protected=True)
+        self.assertEqual(patch.cam[0][0], self.sym["idle"])
+
+    def test_phex_layout_and_crc(self):
+        patch = self.patch_file("wl_patch_mid.s")
+        words = patch.phex(7)
+        self.assertEqual(len(words), 548)
+        self.assertEqual(words[0], 7)
+        self.assertEqual(words[1], self.rom.rom_id)
+        self.assertEqual(words[2], patch.count)
+        image = words[36:36 + words[2]]
+        cam = words[4:36]
+        data = b"".join(w.to_bytes(4, "little") for w in image + cam)
+        self.assertEqual(words[3], zlib.crc32(data))
+        self.assertTrue(all(w == 0 for w in words[36 + words[2]:]))
+        lo = words[4]
+        self.assertEqual(lo & 1, 1)
+        self.assertEqual(words[4 + 2 * len(patch.cam):36],
+                         [0] * (32 - 2 * len(patch.cam)))
+        bad = patch.phex(7, rom_id=0x12345678, corrupt_crc=True)
+        self.assertEqual(bad[1], 0x12345678)
+        self.assertNotEqual(bad[3], words[3])
+
+    def test_redirect_offset_checked(self):
+        length = len(self.rom.prog.labels["wl_cfg"].body)
+        with self.assertRaises(cpt_asm.AsmError):
+            self.patch(f"""
+.redirect wl_cfg + {length} -> p
+p:
+    jmp wl_wait
+""")
+
+
+class Outputs(unittest.TestCase):
+
+    def test_cli_outputs(self):
+        with tempfile.TemporaryDirectory() as out:
+            rtl = os.path.join(out, "rtl")
+            os.makedirs(rtl)
+            rc = cpt_asm.main(["rom", os.path.join(ROOT, "ucode", "rom.s"),
+                               "--out", out, "--out-rtl", rtl])
+            self.assertEqual(rc, 0)
+            words = cpt_asm.read_hex(os.path.join(out, "rom.hex"), 2048)
+            with open(os.path.join(rtl, "cpt_ucode_rom.sv")) as f:
+                text = f.read()
+            for addr, word in enumerate(words):
+                if word:
+                    self.assertIn(f"11'h{addr:03x}: word = 32'h{word:08x};",
+                                  text)
+            phex = os.path.join(out, "p.phex")
+            rc = cpt_asm.main(["patch", os.path.join(ROOT, "dv", "tests",
+                                                     "cases",
+                                                     "wl_patch_whole.s"),
+                               "-I", os.path.join(ROOT, "ucode"),
+                               "--rom", os.path.join(out, "rom.sym"),
+                               "--out", phex])
+            self.assertEqual(rc, 0)
+            with open(phex) as f:
+                tokens = [t for t in f.read().split()
+                          if all(c in "0123456789abcdef" for c in t)]
+            self.assertEqual(len(tokens), 548)
+
+
+if __name__ == "__main__":
+    unittest.main()
