@@ -173,6 +173,29 @@ waiting instruction. The swap happens only when ``seq_safe_i`` (waiting on
 events at call depth zero, PC in the ROM, no recovery under way),
 ``win_idle_i`` and ``wb_empty_i`` are all high.
 
+``swap_o`` is combinational from the state register and those three inputs,
+so it is high in the last cycle of the old mapping and the banks and CAM flip
+at the end of it. ``cam_result_o`` is combinational from ``cam_key_i``.
+Everything else leaves the manager from a flop, and ``evt_o`` pulses one cycle
+after the cycle it reports.
+
+The patch window answers every access in the cycle after it first sees it.
+The window takes the shadow RAM port ahead of verification, which simply skips
+that cycle. Verification streams image words 0 to WORDS − 1 and then the 32
+CAM words into the CRC, one per cycle, and in parallel walks the 16 CAM
+entries one per cycle, each compared against every later entry. With an
+illegal WORDS no image word is read and the CRC covers the CAM words alone.
+The verdict reports the first failing check in the order size, ROM
+identifier, version, offset, duplicate address, protected range and CRC.
+
+When two things meet in one cycle, a CANCEL in the swap cycle comes too late
+and the swap stands, and a fault or a firmware disable in the swap cycle
+leaves redirects off after the swap. ACTIVATE while the shadow is locked is
+refused. A write to ``PATCH_CTRL`` with bit 2 clear disables redirects, so
+firmware writes 0x5 to activate while the current patch stays in use. A
+fallback moves an active or rejected state to fallback, and a verifying or
+pending state shows it in bits 9 and 10 only.
+
 Events
 ~~~~~~
 

@@ -432,7 +432,7 @@ the control and status registers. Offsets are from 0x1000.
 =============  ========================  ======  ==========================================================
 Offset         Name                      Access  Fields
 =============  ========================  ======  ==========================================================
-0x000          ``PATCH_CTRL``            RW      [0] ACTIVATE (write 1), [1] CANCEL (write 1), [2] REDIRECT_ENABLE
+0x000          ``PATCH_CTRL``            RW      [0] ACTIVATE (write 1), [1] CANCEL (write 1), [2] REDIRECT_OFF (write 1 to disable redirects, reads 1 while disabled)
 0x004          ``PATCH_STATUS``          RO      [3:0] state, [7:4] reject cause, [8] active bank,
                                                  [9] redirects enabled, [10] fallback, [11] shadow locked
 0x008          ``PATCH_VERSION``         RW      Shadow header version
