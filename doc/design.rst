@@ -83,6 +83,20 @@ The sequencer answers ``SpaceSeq`` itself, the context guard ``SpacePhy``, the
 checker ``SpaceCfc``, the command engine ``SpaceDce``, pattern and compare
 ``SpacePat``, the edge unit ``SpaceEdge`` and the registers ``SpaceRegs``.
 
+A ``SpacePhy`` read returns the live code of the class and index in
+``phy_index_t``, zero-extended, and ignores ``sel``. An index past the build's
+bits or lanes reads zero. ``RegsIdxTrackCfg`` packs the tracking registers so
+that a ``WREQ`` can take its bound from a register after a shift:
+
+===========  ===========================
+Bits         Field
+===========  ===========================
+[0]          ``CTRL.TRACK_ENABLE``
+[7:4]        ``TRACK_HYSTERESIS``
+[15:8]       ``TRACK_PROBE_BURSTS``
+[31:16]      ``TRACK_GRANT_BOUND``
+===========  ===========================
+
 Setting writes
 ~~~~~~~~~~~~~~
 
@@ -94,6 +108,12 @@ end of the accept cycle, and ``set_change_o`` pulses in the next cycle if any
 code changed. An accepted write with ``set_ok_i`` low changes nothing and
 pulses ``win_err_o``.
 
+A write accepted in the cycle of an error is consumed and changes nothing,
+and no ``win_err_o`` follows, because the restore wins. ``set_change_o`` also
+pulses after a restore that changes a live code, so SETTLE counts from it.
+``dirty_o`` is registered from the next-state values, so it is exact in every
+cycle: it is high exactly when a live code differs from its committed copy.
+
 Checkpoints, commits and restores
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -102,7 +122,16 @@ entry accepted up to and including its cycle. It copies the live settings to
 the committed ones only if a ``SETC`` instruction executed since the last
 commit or restore (``commit_arm`` pulses when it does). Other checkpoints
 commit results and status only, so trial settings of a sweep never become the
-recovery point.
+recovery point. A ``commit_arm`` pulse in the checkpoint cycle itself counts,
+and a setting write accepted in that cycle is part of the commit. When ``err``
+and ``chkpt`` come in the same cycle the error wins: nothing is committed and
+the uncommitted entries are dropped.
+
+Both copies of the settings are reset by ``phy_rst_ni`` only, to 0 for every
+code, and codes of bits and lanes past ``NumLanes`` stay 0. While
+``blk_iso_i`` is high the guard holds live at committed, keeps
+``wr_ready_o`` low and makes no commit. The arm is on the block reset, so
+the first checkpoint after a block reset never commits probe settings.
 
 ``err`` is a one-cycle pulse of ``err_t`` from the checker, which collects every
 error source and classifies it. Every unit acts on it at the clock edge that
@@ -123,6 +152,16 @@ to the same RAM address or else the RAM word. The guard drains committed
 entries one per cycle in order. A drained RAM entry goes to the RAM. A drained
 status or interrupt-cause entry leaves on ``stat_wr_o`` to the registers in the
 same cycle. ``wb_empty_o`` is high when the buffer holds no entry.
+
+The lookup registers a match vector over the 16 entries in the request cycle
+and picks the youngest match in the next, so the answer comes two cycles after
+the request when the RAM port is free. A RAM read goes out with the lookup when
+the port is free, and is used on a miss. The drain has the port first, and
+sequencer and APB reads take turns when both wait. An error cancels a read in
+flight and no answer follows. The sequencer has one request out at a time, so
+no write arrives while a read is in flight (asserted), and no later write can
+reach the RAM ahead of a read. A block reset discards every buffered entry,
+committed or not. The RAM keeps its contents.
 
 Command requests
 ~~~~~~~~~~~~~~~~
@@ -203,3 +242,17 @@ Events
 latches them into a pending register. ``WAITE`` ends when a pending event is in
 its mask. It clears the pending bits in the mask and keeps them in
 ``SeqIdxEvents`` for ``MOVR``.
+
+Registers
+~~~~~~~~~
+
+The registers decode each APB transfer in the first cycle that ``psel_i`` is
+high, normally the setup cycle, and register the read data and the error
+there. A register access therefore completes in its first access cycle. If the
+setup cycle fell inside the block reset, the decode happens in the first
+access cycle instead and the access gets one wait state. Window accesses are
+passed on as ``sub_req_t`` in the access phase, held until the unit's
+``ready``, which is also ``pready_o``. A microcode read of ``SpaceRegs`` sees the
+register value of its request cycle, so an APB write in that cycle is seen by
+the next read. ``cmd_evt_o`` and ``abort_o`` pulse in the cycle after the APB
+write.

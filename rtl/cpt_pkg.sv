@@ -377,7 +377,7 @@ package cpt_pkg;
     insn_t insn;
     insn = insn_t'(word);
     if (!is_legal(insn.opcode)) return KindIllegal;
-    unique case (insn.opcode)
+    case (insn.opcode)
       OpSigD:  return KindSigD;
       OpSigS:  return KindSigS;
       OpSigA:  return KindSigA;

@@ -10,3 +10,14 @@ lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_dce*.sv"
 
 // Assertions in the patch manager sample the asynchronous reset in disable iff
 lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_patch*.sv"
+
+// Assertions in pattern and compare and the edge unit sample the asynchronous reset in disable iff
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_pat*.sv"
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_edge*.sv"
+
+// Assertions in the sequencer sample the asynchronous reset in disable iff
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_seq*.sv"
+
+// Assertions in the context guard and the registers sample the asynchronous resets in disable iff
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_ctx*.sv" -match "*rst_ni*"
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_regs.sv" -match "*rst_ni*"

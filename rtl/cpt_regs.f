@@ -1,0 +1,1 @@
+${CPT_ROOT}/rtl/cpt_regs.sv
