@@ -222,8 +222,9 @@ Update    ``dfi_phyupd_req_o`` with type 0                            Setting wr
 ========  =========================================================  ===========================
 
 A request rises when the microcode executes ``WREQ`` and stays high until the
-acknowledge is seen or until the request's grant bound (in cycles, counted
-from the first cycle the request is high) expires. At the bound the request
+acknowledge is seen or until the request's grant bound expires. The bound is
+counted in cycles from the ``WREQ``, so the request is high for at most that
+many cycles, and a bound of 0 gives up without raising the request. At the bound the request
 falls, the attempt is counted as skipped (tracking attempts also count in
 ``TRACK_SKIP_COUNT``), and an acknowledge in the very cycle the request falls
 is ignored. An acknowledge in the last cycle before the bound is a grant. No

@@ -272,8 +272,8 @@ Assumptions and open points
 The routines depend on the following unit-register behavior, which the
 interface document does not fix yet:
 
-* ``regs.track_cfg`` reads bit 0 as ``TRACK_ENABLE`` and [28:13] as
-  ``TRACK_GRANT_BOUND`` (the low word of ``track_cfg_t``).
+* ``regs.track_cfg`` reads ``TRACK_ENABLE`` in bit 0, ``TRACK_HYSTERESIS`` in
+  [7:4], ``TRACK_PROBE_BURSTS`` in [15:8] and ``TRACK_GRANT_BOUND`` in [31:16].
 * ``seq.events`` holds the events that ended the last ``WAITE`` at their
   event numbers.
 * ``cfc.last_class`` reads 12 after an abort, and ``cfc.consecutive``

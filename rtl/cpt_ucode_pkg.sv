@@ -2,7 +2,7 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'hd02b6f83;
+  localparam logic [31:0] RomId = 32'h23dc3685;
   localparam logic [10:0] ProtLo = 11'h000;
   localparam logic [10:0] ProtHi = 11'h081;
   localparam int unsigned LongestBlock = 29;

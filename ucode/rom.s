@@ -389,12 +389,11 @@ wl_reenter:
     jmp wl_wait
 
 ; ---------------------------------------------------------------------------
-; Tracking pass on an interval tick. The grant bound is TRACK_CFG[28:13];
+; Tracking pass on an interval tick. The grant bound is TRACK_CFG[31:16];
 ; a withheld grant skips the interval, which the engine counts.
 
 job_track:
     movr r2, regs.track_cfg
-    shli r2, r2, 3
     shri r2, r2, 16
     wreq tracking, r2
 
