@@ -21,3 +21,10 @@ lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_seq*.sv"
 // Assertions in the context guard and the registers sample the asynchronous resets in disable iff
 lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_ctx*.sv" -match "*rst_ni*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_regs.sv" -match "*rst_ni*"
+
+// The generated ROM package exports label addresses for testbenches
+lint_off -rule UNUSEDPARAM -file "*/rtl/cpt_ucode_pkg.sv"
+
+// The synchronized reset is used as an asynchronous reset and sampled by the
+// assertions' disable conditions
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_rst_sync.sv"
