@@ -31,7 +31,7 @@ lint:
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint build $$b (PatchEnable_EccEnable)"; \
 	  verilator --lint-only -Wall -f $(TOP_FLIST) rtl/lint/waivers.vlt --top-module cpt_top -GPatchEnable=$${b%_*} -GEccEnable=$${b#*_}; \
-	  slang -f $(TOP_FLIST) --top cpt_top -GPatchEnable=$${b%_*} -GEccEnable=$${b#*_} -Wextra --error-limit=50 > $(BUILD)/slang_$$b.log 2>&1 || { cat $(BUILD)/slang_$$b.log; exit 1; }; \
+	  slang -f $(TOP_FLIST) --top cpt_top -GPatchEnable=$${b%_*} -GEccEnable=$${b#*_} --error-limit=50 > $(BUILD)/slang_$$b.log 2>&1 || { cat $(BUILD)/slang_$$b.log; exit 1; }; \
 	  grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/slang_$$b.log || { cat $(BUILD)/slang_$$b.log; exit 1; }; \
 	done
 

@@ -15,10 +15,9 @@ module cpt_ram_1p #(
   output logic [Width-1:0] rdata_o
 );
 
+`ifdef CPT_ASAP7_MACROS
   localparam int unsigned MacroDepth = 256;
   localparam int unsigned MacroAw = 8;
-
-`ifdef CPT_ASAP7_MACROS
   localparam int unsigned NumMacros = Depth / MacroDepth;
   localparam int unsigned SelW = (NumMacros > 1) ? $clog2(NumMacros) : 1;
 

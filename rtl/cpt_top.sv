@@ -389,6 +389,11 @@ module cpt_top
       );
     end
   end else begin : g_no_patch
+    logic unused_patch;
+
+    assign unused_patch = ^{ovl_en, ovl_addr, cam_key, seq_safe, in_patched, win_idle, wb_empty,
+                            patch_req};
+
     // Overlay fetches read zero, which decodes as an illegal word
     assign ovl_data = '0;
     assign cam_result = '0;
