@@ -337,8 +337,11 @@ Opcode  Mnemonic     Operation
 Opcodes 0x00, 0x14, 0x15 and 0x16 are undefined. The exact field positions are
 the structures ``insn_*_t`` of ``cpt_pkg``. ALU operations: 0 ADD, 1 SUB, 2 AND,
 3 OR, 4 XOR, 5 SHL, 6 SHR, 7 MOV (rd = rs), 8 CMP (flags of rs − rt only),
-9 MIN, 10 MAX, unsigned. Every ALU operation but MOV sets Z (result zero) and
-N (rs < rt for SUB and CMP, result bit 31 otherwise). Branch conditions: 0 Z,
+9 MIN, 10 MAX (signed). Every ALU operation but MOV sets Z (result zero) and
+N (rs < rt, signed, for SUB and CMP, result bit 31 otherwise). ALUI uses the
+same operations with the zero-extended immediate as the second operand.
+``BLC`` on a counter of 0 wraps it to 0xFFFF and branches. ``WAITT n`` waits at
+least 2 cycles. Branch conditions: 0 Z,
 1 not Z, 2 N, 3 not N, 4 every active bit passed in the last group, 5 not 4,
 6 any bit passed, 7 none passed, 8 the last window request was granted, 9 not
 granted. Events: 0 command, 1 tracking interval, 2 sweep or tracking pass done,

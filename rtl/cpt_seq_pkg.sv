@@ -1,0 +1,94 @@
+// Sequencer types shared by its fetch, decode and execute stages
+
+package cpt_seq_pkg;
+
+  import cpt_pkg::*;
+
+  // What execute does with a decoded word
+  typedef enum logic [4:0] {
+    ExNop      = 5'd0,
+    ExSigA     = 5'd1,
+    ExAlu      = 5'd2,
+    ExLi       = 5'd3,
+    ExMovrSeq  = 5'd4,
+    ExMovrUnit = 5'd5,
+    ExMovwSeq  = 5'd6,
+    ExMovwUnit = 5'd7,
+    ExMovwPhy  = 5'd8,
+    ExRamRd    = 5'd9,
+    ExBufWr    = 5'd10,
+    ExDce      = 5'd11,
+    ExLoop     = 5'd12,
+    ExPulse    = 5'd13,
+    ExHalt     = 5'd14,
+    ExJmp      = 5'd15,
+    ExBr       = 5'd16,
+    ExBlc      = 5'd17,
+    ExCall     = 5'd18,
+    ExRet      = 5'd19,
+    ExWaitT    = 5'd20,
+    ExWaitE    = 5'd21,
+    ExWinReq   = 5'd22
+  } exec_op_e;
+
+  // Flags as read at SeqIdxFlags
+  typedef struct packed {
+    logic grant;
+    logic cap_any;
+    logic cap_all;
+    logic neg;
+    logic zero;
+  } seq_flags_t;
+
+  localparam int unsigned FlagsW = $bits(seq_flags_t);
+
+  // Mid-block redirect tag carried from fetch to the checker
+  typedef struct packed {
+    logic               redirect;
+    logic [BlkOffW-1:0] offset;
+    logic [SigW-1:0]    sig;
+  } fetch_tag_t;
+
+  // Address regions of the PC
+  typedef enum logic [1:0] {
+    RegionRom     = 2'd0,
+    RegionOvl     = 2'd1,
+    RegionOutside = 2'd2
+  } region_e;
+
+  function automatic region_e pc_region(logic [PcW-1:0] pc);
+    if (pc < OvlBase) return RegionRom;
+    if (pc <= OvlLimit) return RegionOvl;
+    return RegionOutside;
+  endfunction
+
+  // One decoded word as execute takes it. Operand a also carries the
+  // precomputed value of LI, LOOP, WAITT, WAITE (mask) and MOVW.
+  typedef struct packed {
+    exec_op_e         op;
+    logic [PcW-1:0]   pc;
+    logic [PcW-1:0]   next_pc;
+    logic [RegAw-1:0] rd;
+    alu_func_e        func;
+    logic [31:0]      a;
+    logic [31:0]      b;
+    logic [PcW-1:0]   target;
+    cond_e            cond;
+    logic [1:0]       lc;
+    logic [11:0]      seq_index;
+    logic             job_end;
+    ureg_req_t        ureg;
+    dce_req_t         dce;
+    wb_wr_t           wb_wr;
+    wb_rd_t           wb_rd;
+    logic             phy_valid;
+    phy_mask_t        phy_mask;
+    code_t            phy_code;
+    win_req_t         win;
+    logic             edge_start;
+    sweep_mode_e      edge_mode;
+    logic             track_start;
+    logic             commit_arm;
+  } dec_t;
+
+endpackage
