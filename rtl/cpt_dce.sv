@@ -43,6 +43,7 @@ module cpt_dce
     input logic set_change_i,
     input logic dirty_i,
     input logic bursts_busy_i,
+    output logic issue_pending_o,
     input err_t err_i,
 
     output logic             set_ok_o,
@@ -217,7 +218,8 @@ module cpt_dce
       .cmd_valid_o      (eng_cmd_valid),
       .desc_o           (desc_o),
       .wr_data_req_o    (wr_data_req_o),
-      .wl_pulse_o       (wl_pulse_o)
+      .wl_pulse_o       (wl_pulse_o),
+      .pending_o        (issue_pending_o)
   );
 
   cpt_dce_timing u_timing (

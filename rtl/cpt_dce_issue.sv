@@ -46,7 +46,8 @@ module cpt_dce_issue
     output logic                     cmd_valid_o,
     output desc_t                    desc_o,
     output logic                     wr_data_req_o,
-    output logic                     wl_pulse_o
+    output logic                     wl_pulse_o,
+    output logic                     pending_o
 );
 
   // Group progress
@@ -94,6 +95,10 @@ module cpt_dce_issue
   // interlock yet count as outstanding
   assign in_flight = bursts_busy_i || (s1_q.valid && s1_q.desc.valid) ||
                      (cmd_valid_q && desc_q.valid) || desc_tail_q;
+
+  // A command decided but not yet on the bus holds off setting writes, which
+  // would otherwise land between its SETTLE check and its issue
+  assign pending_o = s1_q.valid || cmd_valid_q || desc_tail_q;
 
   assign want_ref = own_i && owed_i && !hold_i && !grp_busy_q;
 

@@ -139,6 +139,7 @@ module cpt_top
   logic [15:0] win_len;
   desc_t       desc;
   logic        wr_data_req;
+  logic        issue_pending;
 
   // Pattern and compare
   grp_result_t grp_result;
@@ -292,7 +293,7 @@ module cpt_top
     .edge_wr_i      (edge_phy_wr),
     .wr_ready_o     (phy_wr_ready),
     .set_ok_i       (set_ok),
-    .bursts_busy_i  (bursts_busy),
+    .bursts_busy_i  (bursts_busy || issue_pending),
     .chkpt_i        (chkpt),
     .commit_arm_i   (commit_arm),
     .err_i          (err),
@@ -433,6 +434,7 @@ module cpt_top
     .set_change_i            (set_change),
     .dirty_i                 (live_dirty),
     .bursts_busy_i           (bursts_busy),
+    .issue_pending_o         (issue_pending),
     .err_i                   (err),
     .set_ok_o                (set_ok),
     .win_kind_o              (win_kind),
