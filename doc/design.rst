@@ -142,6 +142,64 @@ discards the captures of bursts already issued, the edge unit aborts, and the
 patch manager falls back to the ROM if ``in_patched`` is high and the class is a
 control-flow fault.
 
+Control-flow checker
+~~~~~~~~~~~~~~~~~~~~
+
+The checker follows every word on ``cfc_word`` through a block FSM: SIGD, SIGS,
+SIGA, then body words up to one block end. SIGD forms Sreg ⊕ Areg ⊕ d in a
+register, and SIGS compares it with S, so the signature is compared in the
+cycle SIGS arrives. For a taken branch that executes in cycle t the compare
+happens in t+3 and ``err`` pulses in t+4, before any body word of the wrong
+block executes. A passing compare pulses ``chkpt`` in the next cycle, and so
+does the completion check of a block that ends with WAITT, WAITE or WREQ (the
+cycle the waiting instruction enters execute). HALT gives no checkpoint and
+stops the block timer until the next block.
+
+The checker uses these ``cfc_exec`` fields. ``call`` and ``ret`` push and pop
+(Sreg, Areg) at the end of their cycle. ``depth`` is the sequencer's call depth
+after that cycle's call or return, and it is compared every cycle with the
+signature stack's next depth. ``vector`` clears Sreg, Areg and the stack and
+restarts the block FSM, and a word in the same cycle belongs to the new block.
+``waiting`` and ``stall`` hold the timer. ``buf_write`` counts toward the
+block's write limit from the passing SIGS on. ``job_end`` is taken when the
+next checkpoint commits it.
+
+The timer restarts at every passing SIGS and at a vector, and counts every
+other cycle that is not held. With ``CFC_TIMEOUT`` = T, the next SIGS may
+arrive up to T counted cycles after the last one. Otherwise TIMEOUT is
+detected in the cycle the count reaches T, and ``err`` pulses one cycle later.
+
+A mid-block redirect arrives as the overlay's SIGD with ``redirect`` set. It
+passes when the number of body words already taken from the source block
+equals ``redirect_offset`` and Sreg equals ``redirect_sig``. The SIGD is then
+checked like any block entry. A redirected word that is not a SIGD is an
+ENTER_EXIT error. A redirect where a header is due is an ordinary block entry.
+
+Every source is collected in one cycle. When several fire, the lowest class
+number wins, so a control-flow class always wins over CAPTURE, DFI, REFRESH
+and ABORT. Every source that fired is counted. ``err`` is registered and never
+high in two consecutive cycles. Sources that fire in the cycle of an ``err``
+pulse are counted but raise no second pulse, because every unit is already
+recovering. After an error the checker ignores the control flow and the depth
+until ``vector``. The errors of other units are still reported.
+
+Word classes (SIGNATURE, ENTER_EXIT, BLOCK_LEN, PARITY and ILLEGAL) are logged
+with the word's PC and the others with ``cfc_exec.pc``. A word with bad parity
+or an undefined opcode raises only its own class. ``in_patched`` is set by any
+word with a PC in the overlay. It is cleared, like the consecutive count, in
+the cycle of the checkpoint that commits a ``job_end``. So an error that drops
+the DONE write leaves both set. ABORT is not added to the consecutive count.
+
+======================  ===========================================================
+``SpaceCfc`` index      Read value
+======================  ===========================================================
+``CfcIdxLastClass``     Class of the last error (0 before any)
+``CfcIdxLastPc``        PC of the last error
+``CfcIdxConsecutive``   Errors since the last committed job end, saturating at 65,535
+``CfcIdxInPatched``     ``in_patched``
+``CfcIdxCount0`` + c    Sources of class c counted, saturating at 65,535
+======================  ===========================================================
+
 Write buffer
 ~~~~~~~~~~~~
 

@@ -259,7 +259,9 @@ module cpt_top
   // Control-flow checker
   // ---------------------------------------------------------------------------
 
-  cpt_cfc u_cfc (
+  cpt_cfc #(
+    .PatchEnable (PatchEnable)
+  ) u_cfc (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
     .cfg_i        (cfc_cfg),

@@ -18,6 +18,9 @@ lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_edge*.sv"
 // Assertions in the sequencer sample the asynchronous reset in disable iff
 lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_seq*.sv"
 
+// Assertions in the checker sample the asynchronous reset in disable iff
+lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_cfc*.sv"
+
 // Assertions in the context guard and the registers sample the asynchronous resets in disable iff
 lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_ctx*.sv" -match "*rst_ni*"
 lint_off -rule SYNCASYNCNET -file "*/rtl/cpt_regs.sv" -match "*rst_ni*"
