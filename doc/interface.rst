@@ -365,7 +365,7 @@ Control-flow checks
 =====  ===========  =========================================================  ===============================================
 Class  Name         Detected                                                   When
 =====  ===========  =========================================================  ===============================================
-1      SIGNATURE    s differs from S on block entry                            At SIGS, at most 3 cycles after the branch executes
+1      SIGNATURE    s differs from S on block entry                            Compared at SIGS, 3 cycles after the branch executes; raised 1 cycle later
 2      ENTER_EXIT   A header word inside a body, a body word where a header is   When the word is decoded
                     due, header words out of order
 3      BLOCK_LEN    Body count differs from L at the block end, or at a           At the block end or the redirect
