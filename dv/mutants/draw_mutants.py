@@ -39,24 +39,38 @@ CONTROL_WORDS = re.compile(r"\b(if|case|state|valid|ready|en|stall|flush|busy|fu
 def candidate_lines(path):
     lines = path.read_text().splitlines()
     result = []
-    in_assert = False
+    depth = 0
     for number, text in enumerate(lines, 1):
         code = text.split("//", 1)[0].strip()
+        # Assertion macros and system tasks may span lines: skip until their parentheses close
+        if depth > 0 or code.startswith("`") or "assert" in code or "cover" in code or "$" in code:
+            depth = max(0, depth + code.count("(") - code.count(")"))
+            continue
         if not code:
-            continue
-        if code.startswith("`") or "assert" in code or "cover" in code or "$" in code:
-            in_assert = code.endswith("\\") or in_assert and not code.endswith(";")
-            continue
-        if in_assert:
             continue
         if re.match(r"(input|output|logic|localparam|parameter|typedef|import|module|"
                     r"endmodule|function|endfunction|end|begin|else\s*begin|for|genvar)\b", code):
             continue
+        if re.search(r"\bif\s*\(!?rst_ni\)", code):
+            continue
         if not re.search(r"(<=|=|if\s*\(|case\s*\()", code):
             continue
-        if any(re.search(pattern, code) for _, pattern, _ in OPERATORS):
+        if any(outside_brackets(code, pattern) for _, pattern, _ in OPERATORS):
             result.append((number, text))
     return result
+
+
+def outside_brackets(code, pattern):
+    """Matches of pattern that do not sit inside a [...] select or width."""
+    spans = []
+    depth = 0
+    for index, char in enumerate(code):
+        if char == "[":
+            depth += 1
+        elif char == "]":
+            depth -= 1
+        spans.append(depth)
+    return [m for m in re.finditer(pattern, code) if spans[m.start()] == 0]
 
 
 def mutate(text, rng):
@@ -64,7 +78,7 @@ def mutate(text, rng):
     order = list(OPERATORS)
     rng.shuffle(order)
     for name, pattern, replacement in order:
-        matches = list(re.finditer(pattern, code))
+        matches = outside_brackets(code, pattern)
         # Skip the assignment operator itself and widths such as [7:0]
         matches = [m for m in matches if not re.match(r"\s*=", code[m.end():m.end() + 1] or " ")
                    or name in ("eq_to_ne", "ne_to_eq")]
@@ -103,7 +117,8 @@ def main():
         if unit in have_units:
             print(f"{unit}: rows exist, not drawn again")
             continue
-        files = sorted((ROOT / "rtl").glob(f"cpt_{unit}*.sv"))
+        files = sorted(set((ROOT / "rtl").glob(f"cpt_{unit}.sv")) |
+                       set((ROOT / "rtl").glob(f"cpt_{unit}_*.sv")))
         pool = [(f, n, t) for f in files for n, t in candidate_lines(f)]
         control = [c for c in pool if CONTROL_WORDS.search(c[2])]
         data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
