@@ -104,17 +104,19 @@ def main():
     parser.add_argument("--unit", action="append", required=True,
                         help="unit=count=test, e.g. cfc=4=cfc_unit")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--add", action="store_true",
+                        help="draw for units that already have rows, to replace rows that left")
     args = parser.parse_args()
 
     table = Path(args.table)
     rows = table.read_text().splitlines()[1:] if table.exists() else []
     have_units = {r.split("\t")[1] for r in rows}
-    next_id = len(rows) + 1
+    next_id = max([int(r.split("\t")[0][1:]) for r in rows], default=0) + 1
     rng = random.Random(args.seed)
     added = []
     for spec in args.unit:
         unit, count, test = spec.split("=")
-        if unit in have_units:
+        if unit in have_units and not args.add:
             print(f"{unit}: rows exist, not drawn again")
             continue
         files = sorted(set((ROOT / "rtl").glob(f"cpt_{unit}.sv")) |

@@ -22,7 +22,9 @@ def load(path):
 def enabled_units(path):
     if not Path(path).exists():
         return set()
-    words = Path(path).read_text().split("#", 1)[0].split()
+    words = []
+    for line in Path(path).read_text().splitlines():
+        words += line.split("#", 1)[0].split()
     return set(words)
 
 
@@ -78,7 +80,10 @@ def main():
         except subprocess.TimeoutExpired:
             code, text = -1, "wall-clock time-out"
         (work / "run.log").write_text(text)
-        ran = any(line.startswith("TEST ") for line in text.splitlines())
+        # The test ran if the testbench reported at simulation time; a build
+        # error reports no simulation time
+        ran = any(line.startswith("TEST ") or line.strip().startswith("Time:")
+                  for line in text.splitlines())
         if run_tests.passed(code, text):
             verdict = "SURVIVED"
         elif ran:
@@ -91,7 +96,8 @@ def main():
             survivors.append(row["id"])
         print(f"{row['id']:4s} {row['unit']:6s} {row['kind']:7s} {verdict:18s} "
               f"{row['file']}:{row['line']}", flush=True)
-        shutil.rmtree(work)
+        if verdict == "KILLED":
+            shutil.rmtree(work)
 
     print(f"mutants: {len(rows) - len(survivors)} killed or waived, {len(survivors)} not")
     return 1 if survivors else 0
