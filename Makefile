@@ -56,5 +56,35 @@ top: ucode
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv
 
+# Synthesis of the full-size build at the ASAP7 slow corner, then static
+# timing of its netlist: setup at the slow corner, hold at the fast one
+ASAP7_DIR ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR = $(ASAP7_DIR)/lib/NLDM
+ASAP7_CELL_LIBS = AO_RVT_%_nldm_211120.lib.gz INVBUF_RVT_%_nldm_220122.lib.gz \
+                  OA_RVT_%_nldm_211120.lib.gz SEQ_RVT_%_nldm_220123.lib \
+                  SIMPLE_RVT_%_nldm_211120.lib.gz
+# Cells of one corner (SS or FF), then the RAM macro
+asap7_libs = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(subst %,$(1),$(ASAP7_CELL_LIBS))) \
+             $(ASAP7_LIB_DIR)/fakeram7_256x32.lib
+# The platform's own DONT_USE_CELLS
+SYNTH_DONT_USE = *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_OUT = $(BUILD)/synth
+SYNTH_THREADS ?= $(shell nproc)
+
+synth:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 2; }
+	@mkdir -p $(SYNTH_OUT)
+	@cd $(SYNTH_OUT) && rm -rf stages cpt_top.v registers.tsv summary.txt *.rpt *.log *.json
+	@echo "synthesis: log in $(SYNTH_OUT)/synth.log"
+	@SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(call asap7_libs,SS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYNTH_SDC=syn/cpt_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	  SYNTH_PARAMS="PatchEnable=1 EccEnable=1" \
+	  $(SYNTH_RUN) > $(SYNTH_OUT)/synth.log 2>&1 || { tail -20 $(SYNTH_OUT)/synth.log; exit 2; }
+	@echo "static timing: log in $(SYNTH_OUT)/sta.log"
+	@STA_NETLIST=$(SYNTH_OUT)/cpt_top.v STA_SDC=syn/cpt_top.sdc STA_OUT=$(SYNTH_OUT) \
+	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" \
+	  $(STA_RUN) syn/sta_check.tcl > $(SYNTH_OUT)/sta.log 2>&1 || { tail -20 $(SYNTH_OUT)/sta.log; exit 2; }
+	$(PYTHON) syn/synth_report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
 clean:
 	rm -rf $(BUILD)

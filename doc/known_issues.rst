@@ -12,5 +12,15 @@ Features not built yet
 * Read gate, read eye, write eye, two-dimensional Vref and tracking jobs are
   not yet exercised at the top level, and the training and drift targets are
   not yet measured.
-* Line and branch coverage, formal proofs, synthesis timing and layout are not
-  yet run.
+* Line and branch coverage, formal proofs and layout are not yet run.
+
+Timing
+------
+
+* The sequencer's operand bypass path (execute ALU result through the register
+  file write-through into the decode address adder of ``rrd`` and ``rwr``) has
+  about 49 logic levels and meets the 2.5 ns clock in ``make synth`` by only
+  9 ps, before layout. It must be pipelined before ``make pnr`` can be
+  expected to close.
+* ``make synth`` checks hold on an ideal clock without wires, and reset
+  recovery and removal are not timed before placement.
