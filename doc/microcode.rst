@@ -67,6 +67,9 @@ Form                                              Meaning
 ``.include "file"``                               Searched beside the source, in ``-I`` folders and
                                                   in ``ucode/``
 ``.export label, ...``                            Put the label's address in ``cpt_ucode_pkg``
+``.rept NAME, first, count`` ... ``.endr``          Repeat the lines between, with the whole word
+                                                  ``NAME`` replaced by first, first + 1 and so on
+                                                  (no labels inside, no nesting)
 ``.redirect ROM_LABEL[+k] -> LABEL``              Patch only, see below
 ``.version expr``                                 Patch only, header version
 ``add sub and or xor shl shr min max``            ``op rd, rs, rt``
@@ -92,7 +95,8 @@ Form                                              Meaning
 
 Unit registers are named by space and register: ``edge.start_tap``,
 ``edge.end_tap``, ``edge.bursts``, ``edge.lane_mask``, ``edge.lane[2]``,
-``edge.bit[17]``, ``pat.threshold``, ``pat.seed[1]``, ``regs.param3``,
+``edge.bit[17]``, ``edge.vref_lane[3]``, ``edge.vref_bit[17]``,
+``edge.vref_index``, ``pat.mode``, ``pat.mpr_pattern``, ``pat.threshold``, ``pat.seed[1]``, ``regs.param3``,
 ``regs.cmd``, ``regs.retry_limit``, ``regs.err_limit``, ``regs.track_cfg``,
 ``cfc.consecutive``, ``cfc.last_class``, ``cfc.count[4]``, ``dce.owed``,
 ``dce.win_kind``, ``seq.events``, ``seq.loop[1]``. An array index may also be
@@ -171,66 +175,110 @@ the command at its idle wait and reports through the status word and the
 interrupt-cause word, both written through the write buffer behind the
 results.
 
-=========  ==============================================================
+=========  ======================================================================
 Parameter  Contents
-=========  ==============================================================
-0 to 6     Mode-register values MR0 to MR6 as the DRAM must end up, opaque
-           to the block
-7          Lane mask, bit l for lane l
-8          Bursts or pulses per point
+=========  ======================================================================
+0 to 6     Mode-register values MR0 to MR6 as the DRAM must end up, opaque to the
+           block except for the bits named below
+7          Lane mask, bit l for lane l (lanes this build lacks are dropped)
+8          [7:0] bursts or pulses per point
 9          [5:0] start tap, [13:8] end tap
-10         Training row, for information (``TRAIN_ROW`` is the register)
-11 to 15   Reserved
-=========  ==============================================================
+10         [3:0] bank of the write-eye bursts ({bg, ba}); the row is ``TRAIN_ROW``
+11         Read eye: [5:0] first read Vref code, [13:8] step. Command 7: lane 0
+12         Write eye: [5:0] first VrefDQ value, [13:8] step, [14] VrefDQ range,
+           [16] PRBS-15 instead of PRBS-7. Command 7: lane 1
+13         Read gate: [5:0] gate margin in taps. Command 7: lane 2
+14, 15     Command 7: lanes 3 and 4
+=========  ======================================================================
+
+A zero in PARAM11 [13:0] selects read Vref codes 2, 6, ... 62 (first 2, step
+4). A zero in PARAM12 [13:0] selects VrefDQ values 8, 10, ... 38 (first 8,
+step 2). A zero gate margin selects 4 taps. Every Vref sweep has 16 steps,
+and the code or value wraps at 6 bits, so firmware keeps first + 15 × step
+below 64. PARAM11 to PARAM15 belong to the command about to run, so
+firmware writes them before each command.
 
 ====  ===========================  ==========================================
-Code  Command                      State in this ROM
+Code  Command                      Window
 ====  ===========================  ==========================================
-1     Write leveling               Implemented
-2     Read gate                    Fails as unsupported (reason 3)
-3     Read eye                     Fails as unsupported
-4     Write eye                    Fails as unsupported
-5     Full training                Fails as unsupported
-6     Tracking enable or disable   Implemented, reads ``TRACK_ENABLE``
-7     Apply firmware settings      Fails as unsupported
+1     Write leveling               Training
+2     Read gate                    Training
+3     Read eye with read Vref      Training
+4     Write eye with VrefDQ        Training
+5     Full training (1 to 4)       One training window for all four
+6     Tracking enable or disable   None, reads ``TRACK_ENABLE``
+7     Apply firmware settings      Update
 ====  ===========================  ==========================================
 
-Every command has its own ROM block outside the protected range
-(``job_rg``, ``job_re``, ``job_we``, ``job_full``, ``job_apply``), so a patch
-can supply one by replacing that block.
+Every command has its own ROM block outside the protected range, so a patch
+can change one by replacing that block.
 
 Status word (``STATUS[15:0]``): [7:0] job code, [11:8] state (1 running, 2
 done, 3 failed), [15:12] failure reason.
 
-======  ==========================================================
+======  ==================================================================
 Reason  Meaning
-======  ==========================================================
-1       The training window was not granted within 4,096 cycles
-2       A lane in the mask found no leveling transition
+======  ==================================================================
+1       The window was not granted within 4,096 cycles
+2       A lane in the mask found no transition (leveling, gate) or no
+        window at any Vref step (read eye, write eye)
 3       Command not supported
 4       Retry limit reached after checker or capture errors
 5       Aborted by firmware
 6       Error limit reached, the sequencer halted
-======  ==========================================================
+======  ==================================================================
 
-The interrupt-cause word has bit 0 for DONE and bit 1 for FAILED.
+The interrupt-cause word has bit 0 for DONE and bit 1 for FAILED. Full
+training writes them once, at its end.
 
-=================  ===========================================================
-Result RAM         Contents
-=================  ===========================================================
-0x00 + l           Write leveling result of lane l, the ``edge_lane_result_t``
-                   word: [5:0] tap, [6] at tap zero, [7] at last tap, [9] found
-0xF0               Progress record: [7:0] job code, [15:8] step (1 started,
-                   2 window granted, 3 results written, 4 taps applied),
-                   0 when no job runs
-=================  ===========================================================
+Result RAM
+~~~~~~~~~~
+
+Lane and bit results are the edge unit's words (``edge_lane_result_t``,
+``edge_bit_result_t`` and the Vref lane word). Where the job applies a code,
+the word carries it in [31:26]. An eye center is (left + right) / 2,
+rounded down. A lane outside the mask keeps its old words in the RAM.
+
+===========  ========  ==============================================================
+Word         Job       Contents
+===========  ========  ==============================================================
+0x00 + l     1         Leveling result of lane l: [5:0] tap, [6] at tap zero, [7] at
+                       last tap, [9] found
+0x08 + l     2         Gate result of lane l, same layout, and [31:26] the gate code
+                       placed (tap + margin, at most 63)
+0x10 + l     3         Read Vref result of lane l: [5:0] best code, [14:8] smallest
+                       bit window there, [16] found
+0x18 + l     4         VrefDQ result of lane l at the chosen value, same layout
+0x1D         4         [5:0] chosen VrefDQ value, [14:8] smallest window over the
+                       lanes, [20:16] lanes that found a window
+0x1E         4         MR6 value the DRAM holds after the job, training mode off
+0x20 + b     3         Read eye of bit b at its lane's best code: [5:0] left,
+                       [13:8] right, [16] at tap zero, [17] at last tap, [18] found,
+                       [31:26] read DQ code placed
+0x48 + b     4         Write eye of bit b at the chosen VrefDQ, same layout, with the
+                       write DQ code placed
+0x70 + k     4         Scan of VrefDQ step k (k = 0 to 15): [5:0] value, [14:8]
+                       smallest window over the lanes; 0x80 holds the repeat pass
+0xF0         all       Progress record, 0 when no job runs
+===========  ========  ==============================================================
+
+The progress record holds [7:0] the job code, [15:8] the step of the running
+routine (1 started, 2 window granted, 3 results written, 4 settings applied),
+[23:16] the stage reached and [31:24] the stage to stop at. Stages count the
+routines of the training sequence already completed: 0 none, 1 leveling,
+2 gate, 3 read eye, 4 write eye.
+
+Firmware should copy the MR6 value of word 0x1E into PARAM6, because the
+recovery routine and any reinitialization take MR6 from there.
 
 ROM routines
 ------------
 
 ``r0`` holds zero (set at reset and in recovery), ``r1`` to ``r7`` are
-scratch, ``r8`` and ``r9`` hold lane masks inside a job, and ``r10`` to
-``r12`` belong to recovery.
+scratch, ``r8`` and ``r9`` hold lane masks inside a job, ``r10`` to ``r12``
+belong to recovery and ``r12`` carries the job code. ``r13`` is the progress
+record base of the running job, and on entry to the dispatch it holds the
+stage to resume from. ``r14`` and ``r15`` hold the state of a Vref sweep.
 
 The idle loop waits on the command event, or on the command and tracking
 events while ``TRACK_ENABLE`` is set. Its wait is the swap safe point: call
@@ -238,33 +286,141 @@ depth 0 with the PC in the ROM. The vectors, the recovery routine, ``init``
 and the idle loop form the protected range. The command dispatch and every
 job lie above it.
 
-Write leveling (command 1) writes RUNNING and the progress record, requests a
-training window, sets the refresh hold (DDR4 forbids refresh in leveling mode),
-writes MR1 = ``PARAM1`` | 0x0080, loads the sweep range, bursts and lane
-mask into the edge unit and starts the leveling sweep. When the sweep ends it
-stores the five lane results, checks that every lane in the mask found a
-transition, writes each enabled lane's tap to ``phy.wr_dqs``, arms the
-settings commit with ``SETC``, restores MR1, clears the hold, releases the
-window and writes DONE with the job end and the DONE cause. If the
-refresh-owed event comes first, the routine restores MR1, clears the hold,
-waits in steps of 256 cycles until ``dce.owed`` reads 0, and re-enters
-leveling mode. Note that the MRS waits for the command queue while the sweep
-holds it.
+Training jobs
+~~~~~~~~~~~~~
 
-A tracking tick runs a tracking pass: it requests a tracking window with the
-grant bound from ``regs.track_cfg``, turns on MPR mode in MR3, starts the
-pass, restores MR3, arms the commit and releases. A withheld grant skips the
-interval, which the engine counts.
+The four training routines (``rt_wl``, ``rt_rg``, ``rt_re``, ``rt_we``) are
+subroutines that run inside a training window and return 0 or a failure
+reason in ``r1``. Commands 1 to 5 share one driver, ``job_stages``: it writes
+RUNNING, requests the window, calls the routines from the first stage up to
+the stop stage, and records each completed stage. Command 1 runs stage 0
+only, and command 5 runs all four. The driver then releases the window and
+writes DONE with the job end, or FAILED with the routine's reason. The call
+depth never passes 2.
+
+Each routine sets SETC once its settings are final, so the next checkpoint
+makes them the recovery point together with the results. A routine that
+fails puts back any setting it changed, so the release, which needs live
+equal to committed, is never held up. Every routine that enters a mode in
+which DDR4 forbids refresh sets the refresh hold first and clears it after
+leaving the mode. Because a sweep cannot be paused, the owed refreshes are
+paid back between sweeps: the routine leaves the mode, clears the hold and
+waits in steps of 256 cycles until ``dce.owed`` reads 0 before it sets the
+hold again. A refresh-owed event that ends a sweep wait only sends the
+routine back to wait for the sweep.
+
+Write leveling sets the hold, writes MR1 = ``PARAM1`` | 0x0080 and sweeps
+``wr_dqs``. It stores the five lane results, checks that every lane in the
+mask found a transition, writes each enabled lane's tap to ``wr_dqs`` and
+restores MR1. If the refresh-owed event comes first, it leaves leveling
+mode, waits for the payback and re-enters. Note that the MRS waits for the
+command queue while the sweep holds it.
+
+Read gate sets MPR mode (MR3 = ``PARAM3`` | 0x0004) under the hold and
+sweeps ``rd_gate`` over MPR reads. Each lane's gate goes to its first
+passing tap plus the margin. The default margin of 4 taps puts the gate in
+the middle of a gate window of 8 taps, measured from the opening edge, which
+is the only edge the sweep finds. The margin is also written to the tracking
+gate offset, so that the tracking gate probes sit on the window's edges.
+A lane that passes at the start tap is placed from the start tap.
+
+The read eye saves the five ``rd_vref`` codes, then runs 16 Vref steps. A
+step writes the step's code to ``rd_vref`` of every lane, enters MPR mode
+under the hold and sweeps the read eye with the code itself as the Vref
+index and the keep flag set. The edge unit thus keeps, per lane, the code
+with the widest smallest bit window and every bit's edges there. At the end
+each lane in the mask takes its best code, and every read DQ of the lane
+goes to the center of its window at that code. Lanes outside the mask get
+their saved code back. The tracking probe offset is set to (w − 1) / 2, with
+w the smallest window over the lanes, so that the DQ probes sit just inside
+the eye's edges.
+
+The write eye sets PRBS-7 (or PRBS-15) and the bank from ``PARAM10``. All
+lanes share the rank's one MR6, so each VrefDQ step clears the Vref results
+first, and the edge unit's per-lane minimum then scores that step alone. A
+step writes MR6 with training mode on and the step's value, sweeps the
+write eye, and leaves training mode at the same value. The step whose
+smallest window over the lanes is widest wins, the first of equal ones. A
+seventeenth pass at the winning value leaves that value's per-bit edges in
+the edge unit, and every write DQ of the lanes in the mask goes to its
+center. The routine then sets the compare back to MPR and the bank to MPR
+location 0, which tracking expects. On a failure MR6 goes back to
+``PARAM6``.
+
+The MR6 value the routine writes is ``PARAM6`` [13:8] (tCCD_L and the bits
+above the value field) with [7] training enable, [6] the range from
+``PARAM12`` [14] and [5:0] the value. Other bits of ``PARAM6`` [7:0] are
+replaced.
+
+Full training calls the four routines in one window. After each routine the
+record's stage advances, in the block after the routine's SETC, so a
+checkpoint commits the stage with or after the settings that it records. A
+retry starts full training again at the recorded stage with a new window.
+
+MPR reads compare against ``pat.mpr_pattern``, which every MPR job sets to
+0xAA. DDR4 sends MPR bit 7 first in serial mode, so MPR page 0 location 0
+(0b0101_0101) arrives as 0, 1, 0, 1 and so on in beats 0 to 7, and the
+pattern register holds beat b in bit b. The reset value 0x55 would fail every
+compare.
+
+Tracking and settings
+~~~~~~~~~~~~~~~~~~~~~
+
+A tracking tick runs a tracking pass. Before the request it sets the lane
+mask from ``PARAM7``, the MPR pattern and location, and the two MR3 values,
+so the window holds only the grant check, the MPR entry, the pass, the MPR
+exit, SETC and the release. It requests a tracking window with the grant
+bound from ``regs.track_cfg``. A withheld grant skips the interval, which
+the engine counts. No hold is needed, because a tracking window has no
+refresh.
+
+Command 7 requests an update window and, for each lane l whose
+``PARAM11 + l`` [31] is set, writes [5:0] to ``wr_dqs``, [13:8] to
+``rd_gate`` and [21:16] to ``rd_vref`` of lane l. It then arms the commit
+and releases. Per-bit codes are not covered. A lane this build lacks is
+ignored.
+
+Recovery
+~~~~~~~~
 
 The recovery routine reads the consecutive error count, the last error class
 and the progress record. If the block owns a training or tracking window, it
-writes MR1, MR3 and MR6 back from the parameters and clears the refresh hold.
-It releases any window it owns. Then, in this order: at ``ERR_LIMIT``
+writes MR1 and MR3 back from the parameters and clears the refresh hold. MR6
+is written back from ``PARAM6`` only when the record names command 4 or 5,
+the jobs that enter VrefDQ training mode, because at other times the DRAM
+may hold a trained value that ``PARAM6`` lacks. The routine releases any
+window it owns and waits, polling every 64 cycles for at most 64 polls,
+until the window has ended. Then, in this order: at ``ERR_LIMIT``
 consecutive errors it writes FAILED with reason 6 and halts; after an abort
 it ends the job as failed with reason 5; with no job running it returns to
-the idle loop; while the count is at most ``RETRY_LIMIT`` it restarts the job
-of the progress record from the beginning; otherwise it ends the job as
-failed with reason 4.
+the idle loop; while the count is at most ``RETRY_LIMIT`` it restarts the
+job of the record, and full training resumes at its recorded stage;
+otherwise it ends the job as failed with reason 4.
+
+Budgets
+-------
+
+The ROM holds 2,011 of 2,048 words in 181 blocks. The longest block is
+``re_set0`` at 70 cycles (body and header), below the reset value of
+``CFC_TIMEOUT``. No block has more than 8 write-buffer writes. ``make
+ucode`` prints these figures and the protected range.
+
+The cycle counts below are estimates from the instruction counts and the
+budget of the specification (tCCD_L 2, capture latency 16, SETTLE 4, 64
+taps, 16 bursts). They have not been measured.
+
+==================  ===========  ===============================================
+Job                 Cycles       Made of
+==================  ===========  ===============================================
+Write leveling      6,000        One sweep of about 5,600, MRS and results
+Read gate           4,000        One sweep of about 3,600
+Read eye            62,000       16 sweeps of about 3,600, payback and centering
+Write eye           110,000      17 sweeps of about 6,100, payback and centering
+Full training       about        The four above in one window, against a target
+                    182,000      of 2,000,000
+Tracking window     about 140    Grant to release at L = 16 and S = 4; 183 at
+                                 L = 24 and S = 8
+==================  ===========  ===============================================
 
 Assumptions and open points
 ---------------------------
@@ -278,6 +434,18 @@ interface document does not fix yet:
   event numbers.
 * ``cfc.last_class`` reads 12 after an abort, and ``cfc.consecutive``
   includes the error that entered recovery.
+* ``dce.win_kind`` reads no window (3) once a release has taken effect. The
+  recovery routine polls it so that a retry's request never meets the window
+  being released, and so that it never halts while the release is queued.
+* ``TRAIN_BANK`` is not read by the command engine. The write eye takes its
+  bank from ``PARAM10`` through ``edge.bank``.
+
+A sweep cannot be paused, so one sweep must end before the ninth owed
+refresh. With the hold set at no owed refresh, a sweep must take less than
+8 × ``T_REFI`` (24,960 cycles at the reset value), which bounds taps ×
+bursts per point. Write leveling alone waits on the refresh-owed event
+during its sweep, and it too can only leave leveling mode once the sweep
+ends.
 
 A command and a tracking tick that end the same idle wait run the command,
 and that tick is lost.

@@ -2,29 +2,40 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'h23dc3685;
+  localparam logic [31:0] RomId = 32'hc3ac5db3;
   localparam logic [10:0] ProtLo = 11'h000;
-  localparam logic [10:0] ProtHi = 11'h081;
-  localparam int unsigned LongestBlock = 29;
+  localparam logic [10:0] ProtHi = 11'h0a1;
+  localparam int unsigned LongestBlock = 70;
 
   // ROM symbols
   localparam logic [11:0] RomReset = 12'h000;
   localparam logic [11:0] RomRecovery = 12'h004;
-  localparam logic [11:0] RomRecHalt = 12'h059;
-  localparam logic [11:0] RomInit = 12'h05d;
-  localparam logic [11:0] RomIdleReturn = 12'h063;
-  localparam logic [11:0] RomIdle = 12'h06a;
-  localparam logic [11:0] RomIdleCmd = 12'h06e;
-  localparam logic [11:0] RomIdleTrack = 12'h073;
-  localparam logic [11:0] RomDispatchJob = 12'h082;
-  localparam logic [11:0] RomJobUnsupported = 12'h0c3;
-  localparam logic [11:0] RomJobWl = 12'h0d1;
-  localparam logic [11:0] RomWlEnter = 12'h0dc;
-  localparam logic [11:0] RomWlCfg = 12'h0e6;
-  localparam logic [11:0] RomWlWait = 12'h0f5;
-  localparam logic [11:0] RomWlResults = 12'h100;
-  localparam logic [11:0] RomWlCheck = 12'h110;
-  localparam logic [11:0] RomWlExit = 12'h175;
-  localparam logic [11:0] RomJobTrack = 12'h1ab;
+  localparam logic [11:0] RomRecHalt = 12'h078;
+  localparam logic [11:0] RomInit = 12'h07c;
+  localparam logic [11:0] RomIdleReturn = 12'h082;
+  localparam logic [11:0] RomIdle = 12'h089;
+  localparam logic [11:0] RomIdleCmd = 12'h08d;
+  localparam logic [11:0] RomIdleTrack = 12'h093;
+  localparam logic [11:0] RomDispatchJob = 12'h0a2;
+  localparam logic [11:0] RomJobUnsupported = 12'h0ca;
+  localparam logic [11:0] RomJobTrkCfg = 12'h0d2;
+  localparam logic [11:0] RomWlEnter = 12'h1a4;
+  localparam logic [11:0] RomWlCfg = 12'h1af;
+  localparam logic [11:0] RomWlWait = 12'h1be;
+  localparam logic [11:0] RomWlResults = 12'h1c9;
+  localparam logic [11:0] RomWlCheck = 12'h1d2;
+  localparam logic [11:0] RomWlExit = 12'h21b;
+  localparam logic [11:0] RomRtRg = 12'h244;
+  localparam logic [11:0] RomRtRe = 12'h2e5;
+  localparam logic [11:0] RomRtWe = 12'h4df;
+  localparam logic [11:0] RomJobWl = 12'h6e9;
+  localparam logic [11:0] RomJobRg = 12'h6f0;
+  localparam logic [11:0] RomJobRe = 12'h6f7;
+  localparam logic [11:0] RomJobWe = 12'h6fe;
+  localparam logic [11:0] RomJobFull = 12'h705;
+  localparam logic [11:0] RomJobApply = 12'h757;
+  localparam logic [11:0] RomJobTrack = 12'h7bc;
+  localparam logic [11:0] RomTrkEnter = 12'h7ce;
+  localparam logic [11:0] RomTrkExit = 12'h7d4;
 
 endpackage

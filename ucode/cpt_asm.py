@@ -71,7 +71,7 @@ UNIT_REGS = {
              "vref_index": 0x003, "lane_mask": 0x004, "probe_offset": 0x005,
              "bank": 0x006, "gate_offset": 0x007, "status": 0x00F,
              "bit": (0x100, 40), "lane": (0x200, 5),
-             "vref_lane": (0x300, 5)},
+             "vref_lane": (0x300, 5), "vref_bit": (0x340, 40)},
 }
 PHY_CLASS = {"rd_dq": 0, "wr_dq": 1, "wr_dqs": 2, "rd_gate": 3, "rd_vref": 4}
 PHY_PER_BIT = {"rd_dq", "wr_dq"}
@@ -242,38 +242,76 @@ class Program:
 
     def _parse(self, lines):
         cur = None
-        for loc, text in lines:
-            while True:
-                match = LABEL_RE.match(text)
-                if not match:
-                    break
-                name = match.group(1)
-                if name in self.labels:
-                    raise AsmError(f"{loc}: label '{name}' defined twice")
-                if not self.runs:
-                    self.runs.append((None, []))
-                if cur is None or cur.body:
-                    cur = self._new_block()
-                cur.labels.append(name)
-                self.labels[name] = cur
-                text = match.group(2).strip()
-            if not text:
+        position = 0
+        while position < len(lines):
+            loc, text = lines[position]
+            position += 1
+            if text.split(None, 1)[0].lower() == ".rept":
+                body, position = self._rept_body(lines, position, loc)
+                for line_loc, line_text in self._rept_expand(loc, text, body):
+                    cur = self._line(line_loc, line_text, cur)
                 continue
-            if text.startswith("."):
-                cur = self._directive(loc, text, cur)
-                continue
+            cur = self._line(loc, text, cur)
+
+    def _rept_body(self, lines, position, loc):
+        body = []
+        while position < len(lines):
+            line_loc, text = lines[position]
+            position += 1
+            word = text.split(None, 1)[0].lower()
+            if word == ".endr":
+                return body, position
+            if word == ".rept":
+                raise AsmError(f"{line_loc}: nested .rept")
+            body.append((line_loc, text))
+        raise AsmError(f"{loc}: .rept without .endr")
+
+    def _rept_expand(self, loc, text, body):
+        """Repeat the body with NAME replaced by first, first + 1, ..."""
+        ops = split_ops(text.split(None, 1)[1] if " " in text else "")
+        if len(ops) != 3 or not re.fullmatch(r"[A-Za-z_]\w*", ops[0]):
+            raise AsmError(f"{loc}: .rept NAME, first, count")
+        first = eval_expr(ops[1], self.env, loc)
+        count = eval_expr(ops[2], self.env, loc)
+        pattern = re.compile(r"\b" + ops[0] + r"\b")
+        for value in range(first, first + count):
+            for line_loc, line_text in body:
+                if LABEL_RE.match(line_text):
+                    raise AsmError(f"{line_loc}: label inside .rept")
+                yield line_loc, pattern.sub(str(value), line_text)
+
+    def _line(self, loc, text, cur):
+        while True:
+            match = LABEL_RE.match(text)
+            if not match:
+                break
+            name = match.group(1)
+            if name in self.labels:
+                raise AsmError(f"{loc}: label '{name}' defined twice")
             if not self.runs:
                 self.runs.append((None, []))
-            if cur is None:
+            if cur is None or cur.body:
                 cur = self._new_block()
-            parts = text.split(None, 1)
-            insn = Insn(parts[0].lower(),
-                        split_ops(parts[1]) if len(parts) > 1 else [],
-                        loc, text)
-            cur.body.append(insn)
-            insn.opcode = mnemonic_opcode(insn)
-            if insn.opcode in BLOCK_END_OPS:
-                cur = None
+            cur.labels.append(name)
+            self.labels[name] = cur
+            text = match.group(2).strip()
+        if not text:
+            return cur
+        if text.startswith("."):
+            return self._directive(loc, text, cur)
+        if not self.runs:
+            self.runs.append((None, []))
+        if cur is None:
+            cur = self._new_block()
+        parts = text.split(None, 1)
+        insn = Insn(parts[0].lower(),
+                    split_ops(parts[1]) if len(parts) > 1 else [],
+                    loc, text)
+        cur.body.append(insn)
+        insn.opcode = mnemonic_opcode(insn)
+        if insn.opcode in BLOCK_END_OPS:
+            cur = None
+        return cur
 
     def _directive(self, loc, text, cur):
         parts = text.split(None, 1)

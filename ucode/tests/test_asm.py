@@ -219,6 +219,54 @@ next:
             assemble("main:\n" + writes + "    halt\n")
 
 
+def labels_at(rom, addr):
+    return next(b for b in rom.prog.blocks if b.addr == addr)
+
+
+class Repeat(unittest.TestCase):
+
+    def test_rept_substitutes_the_name(self):
+        rom = assemble("""
+main:
+.rept BIT, 3, 2
+    movr r1, edge.vref_bit[BIT]
+    movw phy.wr_dq[bit BIT], r1
+    rwr 0x48 + BIT(r0), r1
+.endr
+    halt
+""")
+        body = rom.words[rom.prog.labels["main"].addr + 3:]
+        strip = lambda w: w & 0x7FFFFFFF  # noqa: E731
+        self.assertEqual(strip(body[0]), (0x07 << 26) | (1 << 22) | (2 << 12)
+                         | (0x340 + 3))
+        self.assertEqual(strip(body[1]), (0x08 << 26) | (1 << 22) | (1 << 12)
+                         | (1 << 9) | 3)
+        self.assertEqual(strip(body[2]), (0x0A << 26) | (1 << 14) | 0x4B)
+        self.assertEqual(strip(body[3]), (0x07 << 26) | (1 << 22) | (2 << 12)
+                         | (0x340 + 4))
+        self.assertEqual(len(rom.prog.labels["main"].body), 7)
+
+    def test_rept_errors(self):
+        for text in ("main:\n.rept X, 0, 2\nlab:\n    halt\n.endr\n",
+                     "main:\n.rept X, 0, 2\n.rept Y, 0, 2\n.endr\n.endr\n",
+                     "main:\n.rept X, 0, 2\n    halt\n",
+                     "main:\n.rept 0, 2\n.endr\n    halt\n"):
+            with self.assertRaises(cpt_asm.AsmError, msg=text):
+                assemble(text)
+
+    def test_name_is_a_whole_word(self):
+        rom = assemble("""
+.equ B_BASE, 0x10
+main:
+.rept B, 1, 1
+    li r1, B_BASE + B
+.endr
+    halt
+""")
+        body = rom.words[rom.prog.labels["main"].addr + 3:]
+        self.assertEqual(body[0] & 0xFFFF, 0x11)
+
+
 class Encoding(unittest.TestCase):
 
     def test_parity_every_word(self):
@@ -300,6 +348,71 @@ class Rom(unittest.TestCase):
             writes = sum(1 for i in block.body
                          if i.opcode in cpt_asm.WRITE_OPS)
             self.assertLessEqual(writes, 16)
+
+    def test_job_routines_outside_protected_range(self):
+        labels = self.rom.prog.labels
+        hi = self.rom.prot_hi
+        for name in ("job_rg", "rt_rg", "job_re", "rt_re", "job_we", "rt_we",
+                     "job_full", "job_stages", "job_apply", "trk_enter",
+                     "sweep_cfg", "pay_owed", "lane_min", "vref_found"):
+            self.assertGreater(labels[name].addr, hi, name)
+        for name in ("rec_fatal", "rec_release_check", "rec_mr6", "idle_cmd"):
+            self.assertLessEqual(labels[name].addr, hi, name)
+
+    def test_call_depth(self):
+        # Deepest call chain below each block, by relaxation over every edge
+        # until nothing changes; recursion would never settle. The sequencer
+        # has four return slots.
+        blocks = self.rom.prog.blocks
+        below = {b.index: 0 for b in blocks}
+        for _ in range(len(blocks) + 1):
+            changed = False
+            for block in blocks:
+                deepest = 0
+                for kind, target in cpt_asm.successors(block,
+                                                       self.rom.lookup):
+                    extra = 1 if kind == "call" else 0
+                    deepest = max(deepest, extra + below[target.index])
+                if deepest != below[block.index]:
+                    below[block.index] = deepest
+                    changed = True
+            if not changed:
+                break
+        self.assertFalse(changed, "call depth does not settle")
+        labels = self.rom.prog.labels
+        self.assertLessEqual(max(below.values()), 4)
+        self.assertEqual(below[labels["job_full"].index], 2)
+        self.assertEqual(below[labels["recovery"].index], 2)
+
+    def test_walks_from_every_routine(self):
+        machine = hwcheck.Machine(self.rom.words)
+        labels = self.rom.prog.labels
+        starts = [labels[name].addr for name in
+                  ("rt_wl", "rt_rg", "rt_re", "rt_we", "job_open",
+                   "sweep_cfg", "pay_owed", "lane_found", "vref_found",
+                   "lane_min")]
+        for start in starts:
+            self.assertEqual(labels_at(self.rom, start).d,
+                             labels_at(self.rom, start).s)
+        seen = hwcheck.random_walks(machine, starts, range(50), steps=400)
+        for name in ("re_set4", "we_set4", "rg_set4", "we_last", "we_notfound",
+                     "re_notfound", "rg_notfound", "wl_notfound"):
+            self.assertIn(labels[name].addr, seen, name)
+
+    def test_every_job_reachable_from_dispatch(self):
+        machine = hwcheck.Machine(self.rom.words)
+        labels = self.rom.prog.labels
+        seen = hwcheck.random_walks(machine, [0x000, 0x004], range(400),
+                                    steps=200)
+        for name in ("job_wl", "job_rg", "job_re", "job_we", "job_full",
+                     "job_apply", "job_trk_cfg", "job_track", "trk_exit",
+                     "stage_wl", "stage_rg", "stage_re", "stage_we",
+                     "rec_mr6", "rec_release_next", "rec_halt"):
+            self.assertIn(labels[name].addr, seen, name)
+
+    def test_longest_block_under_reset_timeout(self):
+        # CFC_TIMEOUT resets to 256 cycles
+        self.assertLess(self.rom.longest, 256)
 
     def test_rom_id(self):
         data = b"".join(w.to_bytes(4, "little") for w in self.rom.words)
@@ -397,11 +510,11 @@ p_alt:
 
     def test_mid_block_redirect_with_call(self):
         patch = self.patch("""
-.redirect wl_check + 5 -> p_mid
+.redirect wl_cfg + 5 -> p_mid
 p_mid:
     call p_helper
 p_back:
-    jmp wl_apply0
+    jmp wl_wait
 p_helper:
     li r2, 1
     ret

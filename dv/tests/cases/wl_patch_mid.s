@@ -10,7 +10,8 @@ p_enter:
     dcmd hold
     movr r1, regs.param1
     ori r1, r1, MR1_WL_ENABLE
-    li r2, JOB_WL | (STEP_GRANTED << 8)
+    li r2, STEP_GRANTED << 8
+    or r2, r2, r13
     rwr RES_PROGRESS(r0), r2
     mrs mr1, r1
     jmp wl_cfg
@@ -25,6 +26,7 @@ p_results:
     rwr RES_WL + 3(r0), r1
     movr r1, edge.lane[4]
     rwr RES_WL + 4(r0), r1
-    li r1, JOB_WL | (STEP_SWEPT << 8)
+    li r1, STEP_SWEPT << 8
+    or r1, r1, r13
     rwr RES_PROGRESS(r0), r1
     jmp wl_check
