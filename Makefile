@@ -18,7 +18,7 @@ TOP_FLIST := rtl/cpt_top.f
 # The four shipped builds: PatchEnable EccEnable
 BUILDS := 1_1 0_1 1_0 0_0
 
-.PHONY: all ucode lint elab test unit top mutants synth pnr model clean
+.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr model clean
 
 all: lint test elab
 
@@ -52,6 +52,14 @@ unit: ucode
 
 top: ucode
 	$(PYTHON) dv/run_tests.py dv/tests/testlist
+
+# Line and branch coverage under Verilator, from the same test lists
+coverage: ucode
+	$(PYTHON) dv/coverage/run_coverage.py dv/unit/testlist dv/tests/testlist --out $(BUILD)/coverage
+
+# SymbiYosys proofs and covers of the harnesses under formal/
+formal:
+	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv

@@ -12,7 +12,18 @@ Features not built yet
 * Read gate, read eye, write eye, two-dimensional Vref and tracking jobs are
   not yet exercised at the top level, and the training and drift targets are
   not yet measured.
-* Line and branch coverage, formal proofs and layout are not yet run.
+* Layout is not yet run.
+
+Coverage
+--------
+
+* ``make coverage`` fails because four cover properties are never hit in the
+  unit tests: ``AbortMidTrack_C``, ``MoveDown_C``, ``Full_C`` of the
+  descriptor queue and ``EventInClearCycle``. The top-level tests are not yet
+  part of the coverage run.
+* The ctx and seq unit testbenches fail under Verilator when flops start at
+  random values, because their reset is low from the declaration and gives no
+  falling edge at time zero. The coverage runs start flops at zero.
 
 Timing
 ------

@@ -124,6 +124,10 @@ module cpt_cfc_sig
   `CPT_ASSERT(DepthBounded, depth_q <= DepthFull)
   `CPT_ASSERT(CallRetExclusive, !(call_i && ret_i))
   `CPT_ASSERT(HeaderOneAtATime, $onehot0({dist_valid_i, sig_valid_i, adj_valid_i}))
+  `CPT_ASSERT(PushClears, push |=> sreg_q == '0 && areg_q == '0 && depth_q == $past(depth_q) + 1'b1)
+  `CPT_ASSERT(PopRestores,
+              pop |=> sreg_q == $past(top_pair.sig) && areg_q == $past(top_pair.adj) &&
+              depth_q == $past(depth_q) - 1'b1)
   `CPT_ASSERT_KNOWN(DepthKnown, depth_q)
   `CPT_COVER(StackFull, depth_q == DepthFull)
   `CPT_COVER(StackOverflow, check_i && overflow)

@@ -348,6 +348,7 @@ module cpt_ctx_wbuf
   `CPT_ASSERT(WbCommitToWrite, commit_i && !drop_i |=> commit_ptr_q == write_ptr_q)
   `CPT_ASSERT(WbDrainStep, drain_ptr_q != commit_ptr_q |=> drain_ptr_q == $past(drain_next))
   `CPT_ASSERT(WbDrainHold, drain_ptr_q == commit_ptr_q |=> $stable(drain_ptr_q))
+  `CPT_ASSERT(WbDrainWhenDue, drain_valid |-> ram_we_o || stat_wr_o.valid)
   `CPT_ASSERT(WbRamWriteCommitted, ram_we_o |-> ram_en_o && drain_valid && head.kind == WbRam)
   `CPT_ASSERT(WbNoWriteWhenFull, full |-> !wr_take)
   `CPT_ASSERT(WbNoWriteDuringRead, rd_state_q != RdIdle || wb_rd_i.valid |-> !wb_wr_i.valid)
@@ -361,6 +362,13 @@ module cpt_ctx_wbuf
   `CPT_ASSERT_KNOWN(WbRamCtrlKnown, {ram_en_o, ram_we_o})
   `CPT_ASSERT(WbRamAddrKnown, ram_en_o |-> !$isunknown(ram_addr_o))
   `CPT_ASSERT_KNOWN(WbStatKnown, stat_wr_o.valid)
+
+  for (genvar i = 0; i < WbDepth; i++) begin : g_entry_kept
+    `CPT_ASSERT(WbEntryKept,
+                occupied[i] && !(wr_take && write_ptr_q[SlotW-1:0] == SlotW'(i)) |=>
+                $stable(entry_q[i]))
+  end
+
   `CPT_COVER(WbFull, full)
   `CPT_COVER(WbReadHit, rd_state_q == RdLookup && rd_hit)
   `CPT_COVER(WbReadMissWait, rd_state_q == RdLookup && !rd_hit && !rd_ram_q)

@@ -94,4 +94,8 @@ module cpt_patch_cam
 
   `CPT_ASSERT_KNOWN(WriteKnown, wr_en_i)
 
+  for (genvar b = 0; b < CamBanks; b++) begin : g_bank_kept
+    `CPT_ASSERT(ActiveBankKept, active_i == 1'(b) |=> $stable(cam_q[b]))
+  end
+
 endmodule

@@ -1,0 +1,196 @@
+#!/usr/bin/env python3
+"""Build the test lists under Verilator with coverage, run them and merge the data."""
+
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+
+from run_tests import parse_list, passed  # noqa: E402
+
+VERILATOR_FLAGS = [
+    "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+    "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-CFLAGS", "-O0",
+]
+
+
+def build_key(test):
+    return (test["flist"], test["top"], tuple(sorted(test["params"])))
+
+
+def build_name(key):
+    flist, top, params = key
+    return "_".join([top] + [p.replace("=", "") for p in params])
+
+
+def source_size(key):
+    """Bytes of the testbench sources named in the file list, to start big builds first."""
+    size = 0
+    for line in (ROOT / key[0]).read_text().splitlines():
+        path = Path(line.strip().replace("${CPT_ROOT}", str(ROOT)))
+        if path.suffix == ".sv" and path.exists():
+            size += path.stat().st_size
+    return size
+
+
+def first_error(text):
+    for line in text.splitlines():
+        if re.match(r"%Error|.*error:", line):
+            return line.strip()
+    lines = [l for l in text.splitlines() if l.strip()]
+    return lines[-1].strip() if lines else "no output"
+
+
+def build(key, out, env, threads):
+    flist, top, params = key
+    objdir = out / "obj" / build_name(key)
+    objdir.mkdir(parents=True, exist_ok=True)
+    cmd = ["verilator", *VERILATOR_FLAGS, "-j", str(threads),
+           "-f", str(ROOT / flist), "--top-module", top, "-Mdir", str(objdir)]
+    cmd += [f"-G{p}" for p in params]
+    proc = subprocess.run(cmd, cwd=objdir, env=env, stdout=subprocess.PIPE,
+                          stderr=subprocess.STDOUT, text=True)
+    (objdir / "build.log").write_text(f"$ {shlex.join(cmd)}\n{proc.stdout}")
+    binary = objdir / f"V{top}"
+    if proc.returncode != 0 or not binary.exists():
+        return key, None, first_error(proc.stdout)
+    return key, binary, ""
+
+
+def run(test, binary, out, env, timeout):
+    rundir = out / "run" / test["name"]
+    rundir.mkdir(parents=True, exist_ok=True)
+    data = rundir / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    # Flops start at zero. A testbench that sets its reset low in the declaration
+    # gives no negedge at time zero, so under random values the asynchronous
+    # resets would only act at the first clock edge.
+    cmd = [str(binary), f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+0",
+           f"+verilator+coverage+file+{data}", *test["plusargs"]]
+    start = time.time()
+    try:
+        proc = subprocess.run(cmd, cwd=rundir, env=env, stdout=subprocess.PIPE,
+                              stderr=subprocess.STDOUT, text=True, timeout=timeout)
+        code, text = proc.returncode, proc.stdout
+    except subprocess.TimeoutExpired as expired:
+        code = -1
+        text = (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
+    (rundir / "run.log").write_text(f"$ {shlex.join(cmd)}\n{text}")
+    ok = passed(code, text) and data.exists()
+    return test, ok, time.time() - start, data, rundir / "run.log"
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("lists", nargs="+")
+    parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--timeout", type=int, default=900)
+    args = parser.parse_args()
+
+    out = Path(args.out).resolve()
+    out.mkdir(parents=True, exist_ok=True)
+    env = dict(os.environ, CPT_ROOT=str(ROOT))
+
+    # Missing lists are reported, never skipped quietly
+    tests = []
+    missing = []
+    for name in args.lists:
+        if Path(name).exists():
+            tests += parse_list(name)
+        else:
+            missing.append(name)
+    for name in missing:
+        print(f"NOT RUN    test list {name} does not exist")
+
+    # Builds, a few at a time
+    keys = sorted({build_key(t) for t in tests}, key=source_size, reverse=True)
+    binaries = {}
+    build_failures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as pool:
+        for key, binary, error in pool.map(lambda k: build(k, out, env, args.jobs), keys):
+            if binary is None:
+                build_failures.append((key, error))
+                print(f"BUILD-FAIL {key[1]} {' '.join(key[2])} ({key[0]}): {error}", flush=True)
+            else:
+                binaries[key] = binary
+                print(f"BUILT      {build_name(key)}", flush=True)
+
+    # Runs
+    failures = []
+    known = []
+    datafiles = []
+    runnable = [t for t in tests if build_key(t) in binaries]
+    for test in tests:
+        if build_key(test) not in binaries:
+            failures.append(test["name"])
+            print(f"NOT RUN    {test['name']:24s} its testbench did not build", flush=True)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        jobs = [pool.submit(run, t, binaries[build_key(t)], out, env, args.timeout)
+                for t in runnable]
+        for job in jobs:
+            test, ok, seconds, data, log = job.result()
+            if ok:
+                state = "PASS"
+                datafiles.append(data)
+            elif test["known"]:
+                state = "KNOWN-FAIL"
+                known.append(test["name"])
+            else:
+                state = "FAIL"
+                failures.append(test["name"])
+            print(f"{state:10s} {test['name']:24s} {seconds:7.1f} s  {log}", flush=True)
+
+    # Census: the whole block elaborated and stopped at time zero, so RTL that no
+    # test reaches still counts. Its hit counts are ignored by the report.
+    census = out / "census.dat"
+    if census.exists():
+        census.unlink()
+    census_key = ("rtl/cpt_top.f", "cpt_top", ())
+    _key, binary, error = build(census_key, out, env, args.jobs)
+    if binary is None:
+        print(f"BUILD-FAIL cpt_top census (rtl/cpt_top.f): {error}")
+        build_failures.append((census_key, error))
+    else:
+        subprocess.run([str(binary), f"+verilator+coverage+file+{census}"], cwd=binary.parent,
+                       env=env, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
+        if not census.exists():
+            print("census run wrote no coverage data")
+            build_failures.append((census_key, "no census data"))
+
+    # Merge the passing runs only
+    merged = out / "merged.dat"
+    if merged.exists():
+        merged.unlink()
+    if datafiles:
+        cmd = ["verilator_coverage", "--write", str(merged), *map(str, datafiles)]
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+        if proc.returncode != 0 or not merged.exists():
+            print(proc.stdout)
+            print("merge failed")
+            return 1
+
+    print(f"coverage runs: {len(datafiles)} merged, {len(failures)} failed or not run, "
+          f"{len(known)} known failures, {len(build_failures)} testbenches that did not build, "
+          f"{len(missing)} test lists missing")
+    if not datafiles or not census.exists():
+        print("no coverage report: nothing to merge")
+        return 1
+    report = subprocess.run([sys.executable, str(ROOT / "dv" / "coverage" / "report.py"),
+                             str(merged), "--census", str(census)])
+    return 1 if failures or build_failures or report.returncode else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

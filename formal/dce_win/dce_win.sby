@@ -1,0 +1,25 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 8
+cover: mode cover
+cover: depth 24
+cover: vcd off
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -I rtl rtl/cpt_pkg.sv rtl/cpt_dce_pkg.sv rtl/cpt_dce_win.sv cpt_dce_win_fv.sv --top cpt_dce_win_fv
+prep -top cpt_dce_win_fv
+async2sync
+
+[files]
+rtl/cpt_pkg.sv ../../rtl/cpt_pkg.sv
+rtl/cpt_dce_pkg.sv ../../rtl/cpt_dce_pkg.sv
+rtl/cpt_dce_win.sv ../../rtl/cpt_dce_win.sv
+rtl/cpt_assert.svh ../../rtl/cpt_assert.svh
+cpt_dce_win_fv.sv
