@@ -55,6 +55,18 @@ in execute in cycle t, the target address is registered and presented in cycle
 t+1, and the target's SIGD is in decode in cycle t+2. The two words behind the
 branch are flushed, so a taken branch costs two bubbles.
 
+The register written in execute is forwarded to decode in the same cycle, so a
+word can use the result of the word just ahead of it. That path runs through
+the ALU and ends at the execute registers, and we keep everything else off it.
+Decode merges the first register operand with the immediate into one operand,
+and execute builds every request payload from that operand, the second one and
+the RAM offset. The result RAM address of ``RRD`` and ``RWR`` is therefore
+added in execute, so ``wb_wr.addr`` and ``wb_rd.addr`` come from an 8-bit
+adder on flops rather than from a flop. ``WAITT`` loads its timer from the
+operand in its first execute cycle. The ALU adds and subtracts with prefix
+adders, because synthesis maps a plain 32-bit add to a carry chain that takes
+most of the period on its own. No instruction takes an extra cycle for this.
+
 The redirect CAM is searched on every next-PC candidate (PC + 1, branch
 target, return address, vector) in parallel with the branch decision. The
 sequencer drives ``cam_key_o`` combinationally and the patch manager answers
@@ -234,7 +246,9 @@ equal the committed ones (``dirty_i`` low).
 
 ``win_req`` is a one-cycle pulse from ``WREQ``. ``win_done`` pulses once when the
 window is granted (``granted`` high) or when the grant bound expires
-(``granted`` low). An error while the request is pending withdraws it and no
+(``granted`` low), at the earliest in the cycle after ``win_req``. The
+sequencer looks for it from the second cycle of ``WREQ`` on and relies on
+this (asserted). An error while the request is pending withdraws it and no
 ``win_done`` follows.
 
 Descriptors and captures

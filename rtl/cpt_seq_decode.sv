@@ -1,6 +1,6 @@
-// Sequencer decode: classify the word, read its registers, build the execute
-// controls and the unit request payloads. Purely combinational; the execute
-// stage registers the result when the word moves on. A word with bad parity or
+// Sequencer decode: classify the word, read its registers and build the
+// execute controls and operands. Purely combinational; the execute stage
+// registers the result when the word moves on. A word with bad parity or
 // an undefined opcode decodes as a no-op, so it reaches the checker but never
 // executes.
 
@@ -101,6 +101,54 @@ module cpt_seq_decode
     rb_idx_o = alu.rt;
   end
 
+  // Operand a is the first register operand masked to the bits the
+  // instruction uses, merged with its immediate. Both masks come from the word
+  // alone, so only one AND-OR sits behind the register bypass.
+  logic [31:0] ra_keep;
+  logic [31:0] a_imm;
+
+  always_comb begin
+    ra_keep = '0;
+    a_imm   = '0;
+    unique case (insn.opcode)
+      OpAlu, OpAluI, OpMovW, OpRamRd, OpRamWr: ra_keep = '1;
+      OpLi: begin
+        ra_keep = li.high ? 32'h0000_FFFF : '0;
+        a_imm   = li.high ? {li.imm, 16'h0000} : 32'(li.imm);
+      end
+      OpStat: begin
+        ra_keep = stat.use_reg ? '1 : '0;
+        a_imm   = stat.use_reg ? '0 : 32'(stat.imm);
+      end
+      OpMrs: begin
+        ra_keep = mrs.use_reg ? 32'(14'h3FFF) : '0;
+        a_imm   = mrs.use_reg ? '0 : 32'(mrs.value);
+      end
+      OpDcmd: ra_keep = (dcmd.kind == DcmdAct) ? 32'(18'h3_FFFF) : '0;
+      OpGroup: begin
+        ra_keep = grp.use_reg ? 32'(8'hFF) : '0;
+        a_imm   = grp.use_reg ? '0 : 32'(grp.count);
+      end
+      OpLoop: begin
+        ra_keep = loop.use_reg ? 32'({LoopW{1'b1}}) : '0;
+        a_imm   = loop.use_reg ? '0 : 32'(loop.imm);
+      end
+      OpWaitTimer: begin
+        ra_keep = waitt.use_reg ? 32'({TimerW{1'b1}}) : '0;
+        a_imm   = waitt.use_reg ? '0 : 32'(TimerW'(waitt.imm));
+      end
+      OpWaitEvent: begin
+        ra_keep = '0;
+        a_imm   = 32'(waite.mask);
+      end
+      OpWinReq: begin
+        ra_keep = wreq.use_reg ? 32'(16'hFFFF) : '0;
+        a_imm   = wreq.use_reg ? '0 : 32'(wreq.bound);
+      end
+      default: ;
+    endcase
+  end
+
   // Execute controls
   always_comb begin
     dec_o = '0;
@@ -109,8 +157,10 @@ module cpt_seq_decode
     dec_o.next_pc = pc_i + PcW'(1);
     dec_o.rd = alu.rd;
     dec_o.func = alu_func_e'(alu.func);
-    dec_o.a = ra_data_i;
+    dec_o.a = (ra_data_i & ra_keep) | a_imm;
     dec_o.b = rb_data_i;
+    dec_o.shift = rb_data_i[4:0];
+    dec_o.offset = ram.offset;
     dec_o.target = br.target;
     dec_o.cond = cond_e'(br.cond);
     dec_o.lc = br.lc;
@@ -127,20 +177,18 @@ module cpt_seq_decode
           dec_o.op = ExAlu;
           dec_o.func = alu_func_e'(alui.func);
           dec_o.b = 32'(alui.imm);
+          dec_o.shift = alui.imm[4:0];
         end
 
-        OpLi: begin
-          dec_o.op = ExLi;
-          dec_o.a  = li.high ? {li.imm, ra_data_i[15:0]} : 32'(li.imm);
-        end
+        OpLi: dec_o.op = ExLi;
 
         OpMovR: begin
           dec_o.rd = mov.r;
           if (uaddr.space == SpaceSeq) begin
             dec_o.op = ExMovrSeq;
           end else begin
-            dec_o.op   = ExMovrUnit;
-            dec_o.ureg = '{valid: 1'b1, write: 1'b0, addr: uaddr, wdata: '0};
+            dec_o.op = ExMovrUnit;
+            dec_o.uaddr = uaddr;
           end
         end
 
@@ -149,92 +197,66 @@ module cpt_seq_decode
             dec_o.op = ExMovwSeq;
           end else if (uaddr.space == SpacePhy) begin
             dec_o.op = ExMovwPhy;
-            dec_o.phy_valid = 1'b1;
             dec_o.phy_mask = phy_index_mask(phy_index_t'(uaddr.index));
-            dec_o.phy_code = ra_data_i[DelayW-1:0];
           end else begin
-            dec_o.op   = ExMovwUnit;
-            dec_o.ureg = '{valid: 1'b1, write: 1'b1, addr: uaddr, wdata: ra_data_i};
+            dec_o.op = ExMovwUnit;
+            dec_o.uaddr = uaddr;
+            dec_o.ureg_write = 1'b1;
           end
         end
 
-        OpRamRd: begin
-          dec_o.op = ExRamRd;
-          dec_o.wb_rd = '{valid: 1'b1, addr: ra_data_i[ResAw-1:0] + ram.offset};
-        end
+        OpRamRd: dec_o.op = ExRamRd;
 
         OpRamWr: begin
           dec_o.op = ExBufWr;
-          dec_o.wb_wr = '{
-              valid: 1'b1,
-              kind: WbRam,
-              addr: ra_data_i[ResAw-1:0] + ram.offset,
-              data: rb_data_i
-          };
+          dec_o.wb_kind = WbRam;
         end
 
         // Reserved status kinds write the status register
         OpStat: begin
           dec_o.op = ExBufWr;
           dec_o.job_end = stat.job_end;
-          dec_o.wb_wr = '{
-              valid: 1'b1,
-              kind: (stat.kind == StatIrq) ? WbIrq : WbStatus,
-              addr: '0,
-              data: stat.use_reg ? ra_data_i : 32'(stat.imm)
-          };
+          dec_o.wb_kind = (stat.kind == StatIrq) ? WbIrq : WbStatus;
         end
 
         OpMrs: begin
           dec_o.op = ExDce;
-          dec_o.dce = '{
-              valid: 1'b1,
-              op: DceMrs,
-              mr: mrs.mr,
-              bank: '0,
-              arg: 18'(mrs.use_reg ? ra_data_i[13:0] : mrs.value)
-          };
+          dec_o.dce_op = DceMrs;
+          dec_o.dce_mr = mrs.mr;
         end
 
         // Reserved DCMD kinds do nothing
         OpDcmd: begin
-          dec_o.dce.bank = dcmd.bank;
+          dec_o.dce_bank = dcmd.bank;
           unique case (dcmd.kind)
-            DcmdAct: begin
-              dec_o.dce.op  = DceAct;
-              dec_o.dce.arg = ra_data_i[17:0];
-            end
-            DcmdPre:     dec_o.dce.op = DcePre;
-            DcmdPreAll:  dec_o.dce.op = DcePreAll;
-            DcmdRef:     dec_o.dce.op = DceRef;
-            DcmdHoldSet: dec_o.dce.op = DceHoldSet;
-            DcmdHoldClr: dec_o.dce.op = DceHoldClr;
-            default:     dec_o.dce.op = DceMrs;
+            DcmdAct:     dec_o.dce_op = DceAct;
+            DcmdPre:     dec_o.dce_op = DcePre;
+            DcmdPreAll:  dec_o.dce_op = DcePreAll;
+            DcmdRef:     dec_o.dce_op = DceRef;
+            DcmdHoldSet: dec_o.dce_op = DceHoldSet;
+            DcmdHoldClr: dec_o.dce_op = DceHoldClr;
+            default:     dec_o.dce_op = DceMrs;
           endcase
           if (dcmd.kind inside {DcmdAct, DcmdPre, DcmdPreAll, DcmdRef, DcmdHoldSet,
                                 DcmdHoldClr}) begin
             dec_o.op = ExDce;
-            dec_o.dce.valid = 1'b1;
           end
         end
 
         OpGroup: begin
           dec_o.op = ExDce;
-          dec_o.dce.valid = 1'b1;
-          dec_o.dce.bank = grp.bank;
-          dec_o.dce.arg = 18'(grp.use_reg ? ra_data_i[7:0] : grp.count);
+          dec_o.dce_bank = grp.bank;
           unique case (grp.kind)
-            GrpRead:  dec_o.dce.op = DceGrpRd;
-            GrpWrite: dec_o.dce.op = DceGrpWr;
-            GrpMpr:   dec_o.dce.op = DceGrpMpr;
-            default:  dec_o.dce.op = DceGrpLvl;
+            GrpRead:  dec_o.dce_op = DceGrpRd;
+            GrpWrite: dec_o.dce_op = DceGrpWr;
+            GrpMpr:   dec_o.dce_op = DceGrpMpr;
+            default:  dec_o.dce_op = DceGrpLvl;
           endcase
         end
 
         OpLoop: begin
           dec_o.op = ExLoop;
           dec_o.lc = loop.lc;
-          dec_o.a  = 32'(loop.use_reg ? ra_data_i[LoopW-1:0] : loop.imm);
         end
 
         OpSetCommit: begin
@@ -243,8 +265,8 @@ module cpt_seq_decode
         end
 
         OpWinRel: begin
-          dec_o.op  = ExDce;
-          dec_o.dce = '{valid: 1'b1, op: DceRelease, mr: '0, bank: '0, arg: '0};
+          dec_o.op = ExDce;
+          dec_o.dce_op = DceRelease;
         end
 
         OpSweep: begin
@@ -257,36 +279,23 @@ module cpt_seq_decode
           dec_o.track_start = 1'b1;
         end
 
-        OpHalt:   dec_o.op = ExHalt;
-        OpJmp:    dec_o.op = ExJmp;
-        OpBr:     dec_o.op = ExBr;
-        OpBrLoop: dec_o.op = ExBlc;
-        OpCall:   dec_o.op = ExCall;
-        OpRet:    dec_o.op = ExRet;
-
-        OpWaitTimer: begin
-          dec_o.op = ExWaitT;
-          dec_o.a  = 32'(waitt.use_reg ? ra_data_i[TimerW-1:0] : TimerW'(waitt.imm));
-        end
-
-        OpWaitEvent: begin
-          dec_o.op = ExWaitE;
-          dec_o.a  = 32'(waite.mask);
-        end
+        OpHalt:      dec_o.op = ExHalt;
+        OpJmp:       dec_o.op = ExJmp;
+        OpBr:        dec_o.op = ExBr;
+        OpBrLoop:    dec_o.op = ExBlc;
+        OpCall:      dec_o.op = ExCall;
+        OpRet:       dec_o.op = ExRet;
+        OpWaitTimer: dec_o.op = ExWaitT;
+        OpWaitEvent: dec_o.op = ExWaitE;
 
         OpWinReq: begin
           dec_o.op = ExWinReq;
-          dec_o.win = '{
-              valid: 1'b1,
-              kind: wreq.kind,
-              bound: wreq.use_reg ? ra_data_i[15:0] : wreq.bound
-          };
+          dec_o.win_kind = wreq.kind;
         end
 
         default: dec_o.op = ExNop;
       endcase
     end
   end
-
 
 endmodule

@@ -88,8 +88,6 @@ module cpt_seq_exec
   logic       [NumEvents-1:0]            events_d;
   logic       [   TimerW-1:0]            timer_q;
   logic       [   TimerW-1:0]            timer_d;
-  logic                                  done_seen_q;
-  logic                                  done_seen_d;
   logic       [WriteCntW-1:0]            writes_q;
   logic       [WriteCntW-1:0]            writes_d;
 
@@ -112,12 +110,14 @@ module cpt_seq_exec
     unique case (x_q.op)
       ExWaitT:  wait_cond = (timer_q[TimerW-1:1] == '0);
       ExWaitE:  wait_cond = |(pending_q & x_q.a[NumEvents-1:0]);
-      ExWinReq: wait_cond = win_done_i.valid || done_seen_q;
+      ExWinReq: wait_cond = win_done_i.valid;
       default:  wait_cond = 1'b0;
     endcase
   end
 
-  // A wait ends at the earliest in its second cycle
+  // A wait ends at the earliest in its second cycle. WREQ needs no memory of
+  // win_done, because the engine answers from a flop in the cycle after
+  // win_req at the earliest, which is the second cycle (asserted below).
   assign wait_end = x_valid_q && is_wait && !x_first_q && wait_cond;
   assign wait_hold = x_valid_q && is_wait && !wait_end;
   assign movr_hold = x_valid_q && (x_q.op == ExMovrUnit) && x_first_q;
@@ -201,6 +201,7 @@ module cpt_seq_exec
       .func_i  (x_q.func),
       .a_i     (x_q.a),
       .b_i     (x_q.b),
+      .shift_i (x_q.shift),
       .result_o(alu_result),
       .zero_o  (alu_zero),
       .neg_o   (alu_neg)
@@ -297,10 +298,13 @@ module cpt_seq_exec
     end
   end
 
+  // The count is taken from operand a in the first cycle, not from decode, so
+  // the timer stays off the register bypass. The first cycle also makes the
+  // first decrement.
   always_comb begin
     timer_d = timer_q;
-    if (load_i && (dec_i.op == ExWaitT)) begin
-      timer_d = dec_i.a[TimerW-1:0];
+    if (x_valid_q && x_first_q && (x_q.op == ExWaitT)) begin
+      timer_d = (x_q.a[TimerW-1:0] == '0) ? '0 : x_q.a[TimerW-1:0] - TimerW'(1);
     end else if (wait_hold && (x_q.op == ExWaitT) && (timer_q != '0)) begin
       timer_d = timer_q - TimerW'(1);
     end
@@ -317,15 +321,6 @@ module cpt_seq_exec
       events_d  = pending_q & x_q.a[NumEvents-1:0];
     end else if (seq_write && (x_q.seq_index == SeqIdxEvents)) begin
       events_d = x_q.a[NumEvents-1:0];
-    end
-  end
-
-  always_comb begin
-    done_seen_d = done_seen_q;
-    if (flush_i || load_i) begin
-      done_seen_d = 1'b0;
-    end else if (x_valid_q && (x_q.op == ExWinReq) && win_done_i.valid) begin
-      done_seen_d = 1'b1;
     end
   end
 
@@ -373,7 +368,6 @@ module cpt_seq_exec
       pending_q <= '0;
       events_q <= '0;
       timer_q <= '0;
-      done_seen_q <= 1'b0;
       writes_q <= '0;
     end else begin
       flags_q <= flags_d;
@@ -382,7 +376,6 @@ module cpt_seq_exec
       pending_q <= pending_d;
       events_q <= events_d;
       timer_q <= timer_d;
-      done_seen_q <= done_seen_d;
       writes_q <= writes_d;
 
       // One-cycle pulses
@@ -410,12 +403,12 @@ module cpt_seq_exec
         x_valid_q <= 1'b1;
         x_first_q <= 1'b1;
         x_q <= dec_i;
-        ureg_valid_q <= dec_i.ureg.valid;
-        phy_valid_q <= dec_i.phy_valid;
-        wb_wr_valid_q <= dec_i.wb_wr.valid && write_ok;
-        wb_rd_valid_q <= dec_i.wb_rd.valid;
-        dce_valid_q <= dec_i.dce.valid;
-        win_valid_q <= dec_i.win.valid;
+        ureg_valid_q <= dec_i.op inside {ExMovrUnit, ExMovwUnit};
+        phy_valid_q <= (dec_i.op == ExMovwPhy);
+        wb_wr_valid_q <= (dec_i.op == ExBufWr) && write_ok;
+        wb_rd_valid_q <= (dec_i.op == ExRamRd);
+        dce_valid_q <= (dec_i.op == ExDce);
+        win_valid_q <= (dec_i.op == ExWinReq);
         edge_start_q <= dec_i.edge_start;
         track_start_q <= dec_i.track_start;
         commit_arm_q <= dec_i.commit_arm;
@@ -430,22 +423,41 @@ module cpt_seq_exec
   // Outputs
   // ---------------------------------------------------------------------------
 
+  // The result RAM address is added here rather than in decode, so the
+  // register bypass does not run through the adder. Both inputs are flops.
+  logic [ResAw-1:0] ram_addr;
+  logic             ram_write;
+
+  assign ram_addr  = x_q.a[ResAw-1:0] + x_q.offset;
+  assign ram_write = (x_q.wb_kind == WbRam);
+
   always_comb begin
-    ureg_req_o = x_q.ureg;
-    ureg_req_o.valid = ureg_valid_q;
+    ureg_req_o = '{
+        valid: ureg_valid_q,
+        write: x_q.ureg_write,
+        addr: x_q.uaddr,
+        wdata: x_q.ureg_write ? x_q.a : '0
+    };
 
     phy_wr_o.valid = phy_valid_q;
     phy_wr_o.mask = x_q.phy_mask;
-    phy_wr_o.value = {$bits(phy_set_t) / DelayW{x_q.phy_code}};
+    phy_wr_o.value = {$bits(phy_set_t) / DelayW{x_q.a[DelayW-1:0]}};
 
-    wb_wr_o = x_q.wb_wr;
-    wb_wr_o.valid = wb_wr_valid_q;
-    wb_rd_o = x_q.wb_rd;
-    wb_rd_o.valid = wb_rd_valid_q;
-    dce_req_o = x_q.dce;
-    dce_req_o.valid = dce_valid_q;
-    win_req_o = x_q.win;
-    win_req_o.valid = win_valid_q;
+    wb_wr_o = '{
+        valid: wb_wr_valid_q,
+        kind: x_q.wb_kind,
+        addr: ram_write ? ram_addr : '0,
+        data: ram_write ? x_q.b : x_q.a
+    };
+    wb_rd_o = '{valid: wb_rd_valid_q, addr: ram_addr};
+    dce_req_o = '{
+        valid: dce_valid_q,
+        op: x_q.dce_op,
+        mr: x_q.dce_mr,
+        bank: x_q.dce_bank,
+        arg: x_q.a[17:0]
+    };
+    win_req_o = '{valid: win_valid_q, kind: x_q.win_kind, bound: x_q.a[15:0]};
   end
 
   assign commit_arm_o  = commit_arm_q;
@@ -491,6 +503,8 @@ module cpt_seq_exec
   for (genvar i = 0; i < NumLoops; i++) begin : g_loop_assert
     `CPT_ASSERT(LoopOneTracksCount, loop_one_q[i] == (loops_q[i] == LoopW'(1)))
   end
+  `CPT_ASSERT(WinDoneNotInFirstCycle,
+              win_done_i.valid |-> !(x_valid_q && x_first_q && (x_q.op == ExWinReq)))
   `CPT_ASSERT(WriteCountBound, writes_q <= WriteCntW'(BlockWriteLimit))
   `CPT_ASSERT_KNOWN(ExecValidKnown, x_valid_q)
   `CPT_COVER(WaitEndsOnEvent, wait_end && (x_q.op == ExWaitE))
@@ -500,9 +514,7 @@ module cpt_seq_exec
 
   // Fields that execute takes from elsewhere
   logic unused_fields;
-  assign unused_fields = ^{x_q.ureg.valid, x_q.win.valid, x_q.wb_wr.valid,
-                           x_q.wb_rd.valid, x_q.dce.valid, x_q.phy_valid, x_q.edge_start,
-                           x_q.track_start, x_q.commit_arm, grp_result_i.bit_pass,
-                           grp_result_i.lane_pass, ureg_rsp_i.valid};
+  assign unused_fields = ^{x_q.edge_start, x_q.track_start, x_q.commit_arm,
+                           grp_result_i.bit_pass, grp_result_i.lane_pass, ureg_rsp_i.valid};
 
 endmodule

@@ -62,8 +62,13 @@ package cpt_seq_pkg;
     return RegionOutside;
   endfunction
 
-  // One decoded word as execute takes it. Operand a also carries the
-  // precomputed value of LI, LOOP, WAITT, WAITE (mask) and MOVW.
+  // One decoded word as execute takes it. Operand a carries every value taken
+  // from the first register operand, already merged with the immediate and
+  // zero-extended (LI, LOOP, WAITT, WAITE mask, MOVW, STAT, MRS, ACT, GRP and
+  // WREQ), and the base of RRD and RWR. Execute forms the request payloads from
+  // a, b and offset, so the register bypass ends in a single register. The
+  // shift amount is a second copy of b[4:0] that keeps the shifter's selects
+  // off the flops of b, which feed the adders.
   typedef struct packed {
     exec_op_e         op;
     logic [PcW-1:0]   pc;
@@ -72,19 +77,21 @@ package cpt_seq_pkg;
     alu_func_e        func;
     logic [31:0]      a;
     logic [31:0]      b;
+    logic [4:0]       shift;
+    logic [ResAw-1:0] offset;
     logic [PcW-1:0]   target;
     cond_e            cond;
     logic [1:0]       lc;
     logic [11:0]      seq_index;
     logic             job_end;
-    ureg_req_t        ureg;
-    dce_req_t         dce;
-    wb_wr_t           wb_wr;
-    wb_rd_t           wb_rd;
-    logic             phy_valid;
+    uaddr_t           uaddr;
+    logic             ureg_write;
+    wb_kind_e         wb_kind;
+    dce_op_e          dce_op;
+    logic [2:0]       dce_mr;
+    logic [3:0]       dce_bank;
     phy_mask_t        phy_mask;
-    code_t            phy_code;
-    win_req_t         win;
+    win_kind_e        win_kind;
     logic             edge_start;
     sweep_mode_e      edge_mode;
     logic             track_start;

@@ -421,6 +421,9 @@ module tb_cpt_seq;
   bit          cap_any_q                                      [        $];
   int          ready_pct;
 
+  // WAITT lengths in execution order, produced by the model
+  int          waitt_exp                                      [        $];
+
   // ---------------------------------------------------------------------------
   // Instruction-level model
   // ---------------------------------------------------------------------------
@@ -545,6 +548,7 @@ module tb_cpt_seq;
       insn_br_t           ibr;
       insn_waite_t        iwaite;
       insn_wreq_t         iwreq;
+      insn_waitt_t        iwaitt;
       insn_sweep_t        isweep;
       uaddr_t             ua;
       phy_index_t         pidx;
@@ -575,6 +579,7 @@ module tb_cpt_seq;
       ibr = insn_br_t'(w);
       iwaite = insn_waite_t'(w);
       iwreq = insn_wreq_t'(w);
+      iwaitt = insn_waitt_t'(w);
       isweep = insn_sweep_t'(w);
       ua = uaddr_t'(w[15:0]);
       pidx = phy_index_t'(w[11:0]);
@@ -789,7 +794,11 @@ module tb_cpt_seq;
           exp_q[SBlk].push_back(f_blk(p, taken, call, ret, m_depth));
         end
 
-        OpWaitTimer: exp_q[SBlk].push_back(f_blk(p, 0, 0, 0, m_depth));
+        OpWaitTimer: begin
+          int n = iwaitt.use_reg ? int'(m_regs[iwaitt.rs][23:0]) : int'(iwaitt.imm);
+          exp_q[SBlk].push_back(f_blk(p, 0, 0, 0, m_depth));
+          waitt_exp.push_back((n < 2) ? 2 : n);
+        end
 
         OpWaitEvent: begin
           exp_q[SBlk].push_back(f_blk(p, 0, 0, 0, m_depth));
@@ -970,16 +979,14 @@ module tb_cpt_seq;
     EvLate
   } ev_state_e;
 
-  ev_state_e          ev_state;
-  int                 ev_no;
-  int                 ev_cur;
-  int                 ev_delay;
-  logic        [31:0] exec_word;
-  insn_t              exec_insn;
-  insn_waitt_t        exec_waitt;
+  ev_state_e        ev_state;
+  int               ev_no;
+  int               ev_cur;
+  int               ev_delay;
+  logic      [31:0] exec_word;
+  insn_t            exec_insn;
 
-  assign exec_insn  = insn_t'(exec_word);
-  assign exec_waitt = insn_waitt_t'(exec_word);
+  assign exec_insn = insn_t'(exec_word);
 
   always @(posedge clk) begin
     ev_wait <= '0;
@@ -1099,10 +1106,16 @@ module tb_cpt_seq;
         taken_age <= (taken_age == 1) ? 2 : 0;
       end
 
-      // WAITT n stays in execute for n cycles, at least two
-      if (cfc_exec.wait_begin && exec_insn.opcode == OpWaitTimer && !exec_waitt.use_reg) begin
+      // WAITT n stays in execute for n cycles, at least two, with n from the
+      // immediate or the register as the model saw it
+      if (cfc_exec.wait_begin && exec_insn.opcode == OpWaitTimer) begin
         waitt_begin <= cycle;
-        waitt_len   <= (exec_waitt.imm < 2) ? 2 : exec_waitt.imm;
+        if (waitt_exp.size() > 0) begin
+          waitt_len <= waitt_exp.pop_front();
+        end else begin
+          tb_error("WAITT that the model did not execute");
+          waitt_len <= 0;
+        end
       end
       if (cfc_exec.wait_end && exec_insn.opcode == OpWaitTimer && waitt_len > 0) begin
         if (cycle - waitt_begin != waitt_len - 1) begin
@@ -1209,6 +1222,7 @@ module tb_cpt_seq;
     rst_n = 1'b0;
     @(negedge clk);
     clear_streams();
+    waitt_exp.delete();
     model_reset();
     for (int a = 0; a < MemWords; a++) begin
       tb_mem[a] = mem_init(a);
@@ -1263,6 +1277,7 @@ module tb_cpt_seq;
       tb_error($sformatf("%s: recovery vector not fetched", name));
     end
     clear_streams();
+    waitt_exp.delete();
     for (int a = 0; a < MemWords; a++) m_mem[a] = tb_mem[a];
     for (int i = 0; i < NumRegs; i++) m_regs[i] = 'x;
     m_depth   = 0;
@@ -1317,6 +1332,13 @@ module tb_cpt_seq;
     emit(e_ram(OpRamWr, 0, 0, 7, 8'h04));
     emit(e_ram(OpRamWr, 0, 0, 8, 8'h05));
     emit(e_ram(OpRamWr, 0, 0, 9, 8'h06));
+
+    // A result used by the next word: after MIN, into a RAM address, and as
+    // address and data of a RAM write
+    emit(e_alu(AluMin, 15, 1, 4));
+    emit(e_alu(AluAdd, 15, 15, 2));
+    emit(e_ram(OpRamRd, 13, 15, 0, 8'h0B));
+    emit(e_ram(OpRamWr, 0, 13, 13, 8'h0E));
     emit(e_alu(AluCmp, 10, 1, 2));
     emit(e_br(OpBr, CondLess, 0, L("less")));
     hdr();
@@ -1923,6 +1945,7 @@ module tb_cpt_seq;
     check_mem("basic", 8'h17, 32'd5);
     check_mem("basic", 8'h18, 32'd12);
     check_mem("basic", 8'h19, 32'd2);
+    check_mem("basic", 8'h1A, 32'd12);
 
     // Units, waits and events; the schedule is written out here
     ready_pct = 50;
