@@ -28,6 +28,7 @@ ucode:
 	$(PYTHON) ucode/cpt_asm.py patches dv/tests/cases --rom $(UCODE_OUT)/rom.sym --out $(UCODE_OUT)
 
 lint:
+	@mkdir -p $(BUILD)
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint build $$b (PatchEnable_EccEnable)"; \
 	  verilator --lint-only -Wall -f $(TOP_FLIST) rtl/lint/waivers.vlt --top-module cpt_top -GPatchEnable=$${b%_*} -GEccEnable=$${b#*_}; \

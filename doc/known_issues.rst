@@ -25,6 +25,17 @@ Coverage
   random values, because their reset is low from the declaration and gives no
   falling edge at time zero. The coverage runs start flops at zero.
 
+Edge unit and pattern and compare
+---------------------------------
+
+* A lane that is masked when a leveling or gate sweep starts and unmasked
+  while it runs is not cleared by that sweep, so its result can carry the
+  transition state of an earlier sweep. The unit test covers this case only
+  right after reset, where that state is the reset value.
+* The unit test never sends a descriptor in the cycle the descriptor queue
+  times out, so the head copy of the queue is not exercised for that case.
+  ``HeadCopy_A`` checks the copy against the entry array in every other case.
+
 Timing
 ------
 

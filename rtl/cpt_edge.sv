@@ -163,22 +163,16 @@ module cpt_edge
       EdgeIdxBank: rdata[3:0] = bank_q;
       EdgeIdxGateOffset: rdata[DelayW-1:0] = gate_offset_q;
       EdgeIdxStatus: rdata[7:0] = {mode, 1'b0, aborted, tracking, busy};
+      // Result tables: the index hits at most one entry, so an OR of the
+      // entries gives a flat AND-OR rather than a chain of 90 muxes
       default: begin
         for (int unsigned b = 0; b < NumBits; b++) begin
-          if (ureg_index == EdgeIdxBit0 + 12'(b)) begin
-            rdata = bit_result[b];
-          end
-          if (ureg_index == EdgeIdxVrefBit0 + 12'(b)) begin
-            rdata = vref_bit[b];
-          end
+          rdata |= (ureg_index == EdgeIdxBit0 + 12'(b)) ? bit_result[b] : '0;
+          rdata |= (ureg_index == EdgeIdxVrefBit0 + 12'(b)) ? vref_bit[b] : '0;
         end
         for (int unsigned l = 0; l < NumLanes; l++) begin
-          if (ureg_index == EdgeIdxLane0 + 12'(l)) begin
-            rdata = lane_result[l];
-          end
-          if (ureg_index == EdgeIdxVrefLane0 + 12'(l)) begin
-            rdata = vref_lane[l];
-          end
+          rdata |= (ureg_index == EdgeIdxLane0 + 12'(l)) ? lane_result[l] : '0;
+          rdata |= (ureg_index == EdgeIdxVrefLane0 + 12'(l)) ? vref_lane[l] : '0;
         end
       end
     endcase

@@ -43,6 +43,24 @@ module cpt_pat
 
   typedef logic [SeedW-1:0] seed_t;
   typedef logic [BurstBeats-1:0][MaxBits-1:0] burst_t;
+  typedef logic [BurstBeats*LaneBits-1:0] lane_bits_t;
+
+  // One lane's burst under both polynomials
+  typedef struct packed {
+    lane_bits_t short_bits;
+    seed_t      short_state;
+    lane_bits_t long_bits;
+    seed_t      long_state;
+  } prbs_t;
+
+  // Expected-data source, one-hot
+  typedef struct packed {
+    logic seed_long;
+    logic seed_short;
+    logic run_long;
+    logic run_short;
+    logic mpr;
+  } expect_sel_t;
 
   // Configuration
   pat_mode_e             mode_q;
@@ -52,6 +70,9 @@ module cpt_pat
   seed_t [NumLanes-1:0]  seed_q;
   logic                  prbs_on;
   logic                  prbs_long;
+
+  // PRBS from the seeds, shared by both sides at a restart
+  prbs_t [NumLanes-1:0]  seed_prbs;
 
   // Last group
   logic [MaxBits-1:0]    last_bit_pass_q;
@@ -63,7 +84,8 @@ module cpt_pat
   logic                  wr_restart_q;
   seed_t [NumLanes-1:0]  wr_state_q;
   seed_t [NumLanes-1:0]  wr_state_next;
-  logic [NumLanes-1:0][63:0] wr_prbs;
+  lane_bits_t [NumLanes-1:0] wr_prbs;
+  prbs_t [NumLanes-1:0]  wr_run_prbs;
   logic                  wr_valid_q;
   burst_t                wr_data_q;
   burst_t                wr_data_d;
@@ -78,9 +100,12 @@ module cpt_pat
   logic                  cap_err_q;
   logic                  cmp_valid;
   logic                  cmp_prbs;
+  logic                  cmp_advance;
   seed_t [NumLanes-1:0]  cmp_state_q;
   seed_t [NumLanes-1:0]  cmp_state_next;
-  logic [NumLanes-1:0][63:0] cmp_prbs_bits;
+  prbs_t [NumLanes-1:0]  cmp_run_prbs;
+  lane_bits_t [NumLanes-1:0] cmp_prbs_bits;
+  expect_sel_t           cmp_sel;
   burst_t                cmp_expect;
   grp_result_t           result;
 
@@ -164,16 +189,39 @@ module cpt_pat
   assign ureg_rsp_o = ureg_rsp_q;
 
   // ---------------------------------------------------------------------------
+  // Seed bursts
+  // ---------------------------------------------------------------------------
+
+  // Every generator starts from a flop, and a restart picks the seed burst at
+  // the outputs. That keeps the descriptor queue read out of the XOR trees.
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_seed_prbs
+    cpt_pat_prbs u_prbs (
+      .state_i       (seed_q[lane]),
+      .short_bits_o  (seed_prbs[lane].short_bits),
+      .short_state_o (seed_prbs[lane].short_state),
+      .long_bits_o   (seed_prbs[lane].long_bits),
+      .long_state_o  (seed_prbs[lane].long_state)
+    );
+  end
+
+  // ---------------------------------------------------------------------------
   // Write data
   // ---------------------------------------------------------------------------
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_wr_prbs
+    prbs_t source;
+
     cpt_pat_prbs u_prbs (
-      .long_i  (prbs_long),
-      .state_i (wr_restart_q ? seed_q[lane] : wr_state_q[lane]),
-      .bits_o  (wr_prbs[lane]),
-      .state_o (wr_state_next[lane])
+      .state_i       (wr_state_q[lane]),
+      .short_bits_o  (wr_run_prbs[lane].short_bits),
+      .short_state_o (wr_run_prbs[lane].short_state),
+      .long_bits_o   (wr_run_prbs[lane].long_bits),
+      .long_state_o  (wr_run_prbs[lane].long_state)
     );
+
+    assign source = wr_restart_q ? seed_prbs[lane] : wr_run_prbs[lane];
+    assign wr_prbs[lane] = prbs_long ? source.long_bits : source.short_bits;
+    assign wr_state_next[lane] = prbs_long ? source.long_state : source.short_state;
   end
 
   always_comb begin
@@ -250,13 +298,46 @@ module cpt_pat
   assign cmp_valid = pop && !head_discard;
   assign cmp_prbs = prbs_on && (head.kind == DescRead);
 
+  // The PRBS state moves on with every compared array read. The term without
+  // the capture strobe comes from flops, so the strobe passes one gate here.
+  assign cmp_advance = busy_o && !head_discard && cmp_prbs;
+
+  // Every source of a bit goes through one AND-OR, with selects that come from
+  // flops, because this select sits in front of the compare in the capture cycle.
+  assign cmp_sel = '{
+    seed_long: cmp_prbs && head.first && prbs_long,
+    seed_short: cmp_prbs && head.first && !prbs_long,
+    run_long: cmp_prbs && !head.first && prbs_long,
+    run_short: cmp_prbs && !head.first && !prbs_long,
+    mpr: !cmp_prbs
+  };
+
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_cmp_prbs
     cpt_pat_prbs u_prbs (
-      .long_i  (prbs_long),
-      .state_i (head.first ? seed_q[lane] : cmp_state_q[lane]),
-      .bits_o  (cmp_prbs_bits[lane]),
-      .state_o (cmp_state_next[lane])
+      .state_i       (cmp_state_q[lane]),
+      .short_bits_o  (cmp_run_prbs[lane].short_bits),
+      .short_state_o (cmp_run_prbs[lane].short_state),
+      .long_bits_o   (cmp_run_prbs[lane].long_bits),
+      .long_state_o  (cmp_run_prbs[lane].long_state)
     );
+
+    always_comb begin
+      if (head.first) begin
+        cmp_state_next[lane] = prbs_long ? seed_prbs[lane].long_state : seed_prbs[lane].short_state;
+      end else begin
+        cmp_state_next[lane] = prbs_long ? cmp_run_prbs[lane].long_state :
+                                           cmp_run_prbs[lane].short_state;
+      end
+    end
+
+    assign cmp_prbs_bits[lane] = ({$bits(lane_bits_t){cmp_sel.seed_long}} &
+                                  seed_prbs[lane].long_bits) |
+                                 ({$bits(lane_bits_t){cmp_sel.seed_short}} &
+                                  seed_prbs[lane].short_bits) |
+                                 ({$bits(lane_bits_t){cmp_sel.run_long}} &
+                                  cmp_run_prbs[lane].long_bits) |
+                                 ({$bits(lane_bits_t){cmp_sel.run_short}} &
+                                  cmp_run_prbs[lane].short_bits);
   end
 
   always_comb begin
@@ -264,8 +345,8 @@ module cpt_pat
     for (int unsigned beat = 0; beat < BurstBeats; beat++) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
         for (int unsigned j = 0; j < LaneBits; j++) begin
-          cmp_expect[beat][lane*LaneBits+j] = cmp_prbs ? cmp_prbs_bits[lane][beat*LaneBits+j] :
-                                                         mpr_q[beat];
+          cmp_expect[beat][lane*LaneBits+j] = cmp_prbs_bits[lane][beat*LaneBits+j] ||
+                                              (cmp_sel.mpr && mpr_q[beat]);
         end
       end
     end
@@ -274,7 +355,7 @@ module cpt_pat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_state_q <= '0;
-    end else if (cmp_valid && cmp_prbs) begin
+    end else if (cap_valid_i && cmp_advance) begin
       cmp_state_q <= cmp_state_next;
     end
   end

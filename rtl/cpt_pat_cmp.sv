@@ -85,13 +85,13 @@ module cpt_pat_cmp
       hit_q <= '0;
       sample_q <= '0;
     end else begin
+      // The data loads in every cycle, because stage 2 reads it only after a
+      // valid capture. That keeps the capture strobe off 90 enables.
       hit_valid_q <= valid_i && !drop_i;
-      if (valid_i) begin
-        hit_first_q <= first_i;
-        hit_last_q <= last_i;
-        hit_q <= hit_d;
-        sample_q <= sample_d;
-      end
+      hit_first_q <= first_i;
+      hit_last_q <= last_i;
+      hit_q <= hit_d;
+      sample_q <= sample_d;
     end
   end
 

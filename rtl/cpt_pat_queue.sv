@@ -38,7 +38,12 @@ module cpt_pat_queue
   } entry_t;
 
   entry_t [Depth-1:0] entry_q;
+  entry_t             new_entry;
+  entry_t             head_q;
+  entry_t             head_d;
   logic [PtrW-1:0]    rd_ptr_q;
+  logic [PtrW-1:0]    rd_ptr_d;
+  logic [PtrW-1:0]    rd_ptr_next;
   logic [PtrW-1:0]    wr_ptr_q;
   logic [CountW-1:0]  count_q;
   logic [CountW-1:0]  count_d;
@@ -73,14 +78,16 @@ module cpt_pat_queue
   end
 
   // Entry storage
+  assign new_entry = '{
+    kind: desc_i.kind,
+    first: desc_i.first,
+    last: desc_i.last,
+    time_stamp: now_q
+  };
+
   always_ff @(posedge clk_i) begin
     if (push) begin
-      entry_q[wr_ptr_q] <= '{
-        kind: desc_i.kind,
-        first: desc_i.first,
-        last: desc_i.last,
-        time_stamp: now_q
-      };
+      entry_q[wr_ptr_q] <= new_entry;
     end
   end
 
@@ -109,6 +116,40 @@ module cpt_pat_queue
 
   // A timed-out head drops the whole queue, because the order of the captures
   // still due can no longer be trusted.
+  assign rd_ptr_next = rd_ptr_q + 1'b1;
+
+  always_comb begin
+    rd_ptr_d = rd_ptr_q;
+    if (expired) begin
+      rd_ptr_d = wr_ptr_q;
+    end else if (pop) begin
+      rd_ptr_d = rd_ptr_next;
+    end
+  end
+
+  // The next head is the entry after a pop, or the entry pushed into a queue
+  // that is or becomes empty. An empty queue's head is never used, so it
+  // takes the incoming descriptor whether it is pushed or not. We select on
+  // the state here and never compare pointers, because expired comes late.
+  always_comb begin
+    head_d = head_q;
+    if (expired || empty) begin
+      head_d = new_entry;
+    end else if (pop) begin
+      head_d = (push && (count_q == CountW'(1))) ? new_entry : entry_q[rd_ptr_next];
+    end
+  end
+
+  // The compare reads its descriptor from this copy rather than through the
+  // entry mux, because the descriptor drives the expected-data selects.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+    end else begin
+      head_q <= head_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_ptr_q <= '0;
@@ -116,11 +157,7 @@ module cpt_pat_queue
       count_q <= '0;
       discard_q <= '0;
     end else begin
-      if (expired) begin
-        rd_ptr_q <= wr_ptr_q;
-      end else if (pop) begin
-        rd_ptr_q <= rd_ptr_q + 1'b1;
-      end
+      rd_ptr_q <= rd_ptr_d;
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
@@ -132,9 +169,9 @@ module cpt_pat_queue
   always_comb begin
     head_o = '0;
     head_o.valid = !empty;
-    head_o.kind = entry_q[rd_ptr_q].kind;
-    head_o.first = entry_q[rd_ptr_q].first;
-    head_o.last = entry_q[rd_ptr_q].last;
+    head_o.kind = head_q.kind;
+    head_o.first = head_q.first;
+    head_o.last = head_q.last;
   end
 
   assign head_discard_o = (discard_q != '0);
@@ -149,9 +186,13 @@ module cpt_pat_queue
   `CPT_ASSERT(DiscardBound_A, discard_q <= count_q)
   `CPT_ASSERT(PtrCount_A, (wr_ptr_q - rd_ptr_q) == count_q[PtrW-1:0])
   `CPT_ASSERT(NoOverflow_A, !(want_push && full && !pop))
+  `CPT_ASSERT(HeadCopy_A, empty || (head_q == entry_q[rd_ptr_q]))
   `CPT_ASSERT(NoWriteDesc_A, !(desc_i.valid && desc_i.kind == DescWrite))
+  `CPT_ASSERT(ErrDiscardsAll_A, err_i |=> discard_q == count_q)
+  `CPT_ASSERT(PopInOrder_A, pop && !expired |=> rd_ptr_q == $past(rd_ptr_q) + 1'b1)
   `CPT_ASSERT_KNOWN(HeadKnown_A, head_o.valid)
   `CPT_COVER(Full_C, full)
   `CPT_COVER(PushPop_C, push && pop)
+  `CPT_COVER(PushAsLastPops_C, push && pop && (count_q == CountW'(1)))
 
 endmodule

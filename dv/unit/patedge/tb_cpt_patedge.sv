@@ -716,6 +716,59 @@ module tb_cpt_patedge;
     check(!res.found && res.at_last && (res.tap == 30), "lane 1 never passes below 30");
   endtask
 
+  // A lane masked over the first point of a sweep and unmasked after it never
+  // saw the start tap, so it must not report a passing start. Masked from the
+  // sweep start on, the lane runs from its reset state, so this case runs first
+  // after reset. Masked just after the sweep start, the lane is cleared, and a
+  // passing start tap in the sweep before must not carry over.
+  task automatic test_lane_unmasked_mid_sweep(bit from_start);
+    logic [31:0] data;
+    edge_lane_result_t res;
+    int unsigned prior;
+    $display("[%0d] lane unmasked after the first point, masked from the start %0d", cycle,
+             from_start);
+    lvl_noise = 1'b0;
+    for (int l = 1; l < NumLanes; l++) lvl_true[l] = 20;
+    if (!from_start) begin
+      lvl_true[0] = 0;
+      sweep_range(0, 63, 4, (1 << NumLanes) - 1);
+      run_sweep(SweepLevel);
+      ureg_read(SpaceEdge, EdgeIdxLane0, data);
+      res = edge_lane_result_t'(data);
+      check(res.found && res.at_zero && (res.tap == 0), "lane 0 passes at the start tap");
+    end
+
+    lvl_true[0] = 64;
+    sweep_range(0, 40, 4, ((1 << NumLanes) - 1) & ~from_start);
+    committed = live;
+    phy_writes = 0;
+    prior = results;
+    @(posedge clk);
+    edge_start <= 1'b1;
+    edge_mode <= SweepLevel;
+    @(posedge clk);
+    edge_start <= 1'b0;
+    // The sweep clears its lanes in the next cycle, before this write lands
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, ((1 << NumLanes) - 1) & ~1);
+    check(results == prior, "lane 0 masked before the first point");
+    while (!result.valid) @(posedge clk);
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, (1 << NumLanes) - 1);
+    check(results == prior + 1, "lane 0 unmasked before the second point");
+    wait_done(400_000);
+    check(live.wr_dqs == committed.wr_dqs, "leveling restores wr_dqs");
+    ureg_read(SpaceEdge, EdgeIdxLane0, data);
+    res = edge_lane_result_t'(data);
+    check(!res.found && !res.at_zero && res.at_last && (res.tap == 40),
+          $sformatf("lane 0 unmasked mid-sweep: found %0d at_zero %0d at_last %0d tap %0d",
+                    res.found, res.at_zero, res.at_last, res.tap));
+    for (int l = 1; l < NumLanes; l++) begin
+      ureg_read(SpaceEdge, EdgeIdxLane0 + 12'(l), data);
+      res = edge_lane_result_t'(data);
+      check(res.found && !res.at_zero && (res.tap == 20), $sformatf("lane %0d leveling tap %0d",
+                                                                      l, res.tap));
+    end
+  endtask
+
   task automatic test_gate();
     logic [31:0] data;
     $display("[%0d] read gate", cycle);
@@ -1196,7 +1249,9 @@ module tb_cpt_patedge;
     edge_mode <= SweepReadEye;
     @(posedge clk);
     edge_start <= 1'b0;
+    // Reset while captures are due, which a fixed delay can miss between points
     repeat (400) @(posedge clk);
+    while (!pat_busy) @(posedge clk);
     check(owner && pat_busy, "sweep running when reset comes");
     prior = cap_errs;
     rst_n <= 1'b0;
@@ -1253,16 +1308,23 @@ module tb_cpt_patedge;
     repeat (3) @(posedge clk);
 
     test_registers();
+    test_lane_unmasked_mid_sweep(1'b1);
     test_leveling(1'b0);
     lvl_marginal = 1'b1;
     test_leveling(1'b0);
     lvl_marginal = 1'b0;
     test_leveling(1'b1);
     test_leveling_clipped();
+    test_lane_unmasked_mid_sweep(1'b0);
     test_gate();
     test_read_eye();
     test_write_eye(PatPrbs15);
     test_write_eye(PatPrbs7);
+    // Captures two cycles after their reads, so a descriptor arrives in the
+    // cycle its predecessor, the only one queued, is captured
+    latency = 2;
+    test_write_eye(PatPrbs15);
+    latency = 16;
     test_vref();
     test_tracking();
     test_tick();
