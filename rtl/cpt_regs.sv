@@ -393,6 +393,9 @@ module cpt_regs
   dec_kind_e   dec_kind_q;
   logic        dec_err_q;
   logic [31:0] dec_rdata_q;
+  logic                   sub_write_q;
+  logic [SubAw-1:0]       sub_addr_q;
+  logic [31:0]            sub_wdata_q;
   logic        access;
   logic        sub_valid;
   sub_rsp_t    sub_rsp;
@@ -408,12 +411,18 @@ module cpt_regs
       dec_kind_q <= DecReg;
       dec_err_q <= 1'b0;
       dec_rdata_q <= '0;
+      sub_write_q <= 1'b0;
+      sub_addr_q <= '0;
+      sub_wdata_q <= '0;
     end else begin
       if (psel_i && !decoded_q) begin
         decoded_q <= 1'b1;
         dec_kind_q <= dec_kind;
         dec_err_q <= dec_err;
         dec_rdata_q <= pwrite_i ? '0 : reg_rdata;
+        sub_write_q <= pwrite_i;
+        sub_addr_q <= paddr_i[SubAw-1:0];
+        sub_wdata_q <= pwdata_i;
       end else if (!psel_i || (access && pready_o)) begin
         decoded_q <= 1'b0;
       end
@@ -432,23 +441,25 @@ module cpt_regs
       end else begin
         pready_o = sub_rsp.ready;
         pslverr_o = sub_rsp.ready && sub_rsp.err;
-        prdata_o = sub_rsp.ready && !pwrite_i ? sub_rsp.rdata : '0;
+        prdata_o = sub_rsp.ready && !sub_write_q ? sub_rsp.rdata : '0;
       end
     end
   end
 
   always_comb begin
+    // The window requests come from flops loaded in the setup phase, so no
+    // port-to-unit path runs through the patch or result window decode
     patch_req_o = '{
       valid: sub_valid && dec_kind_q == DecPatch,
-      write: pwrite_i,
-      addr: paddr_i[SubAw-1:0],
-      wdata: pwdata_i
+      write: sub_write_q,
+      addr: sub_addr_q,
+      wdata: sub_wdata_q
     };
     res_req_o = '{
       valid: sub_valid && dec_kind_q == DecRes,
-      write: pwrite_i,
-      addr: paddr_i[SubAw-1:0],
-      wdata: pwdata_i
+      write: sub_write_q,
+      addr: sub_addr_q,
+      wdata: sub_wdata_q
     };
   end
 
