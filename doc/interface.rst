@@ -124,10 +124,11 @@ Offset           Name                    Access  Fields (reset value)
 0x008            ``CTRL``                RW      [0] ABORT (write 1 to abort the running job, reads 0),
                                                  [1] TRACK_ENABLE (0)
 0x00C            ``CMD``                 RW      [15:0] command code (0). A write raises the command event.
-0x010            ``STATUS``              RO      [15:0] microcode status, [16] HALTED, [18:17] WIN_KIND,
+0x010            ``STATUS``              RO      [15:0] microcode status, [16] HALTED, [18:17] WIN_KIND
+                                                 (0 training, 1 tracking, 2 update, 3 none),
                                                  [19] WIN_HELD, [31:20] sequencer PC
-0x014            ``IRQ_STATUS``          RW1C    Sticky interrupt causes (0)
-0x018            ``IRQ_ENABLE``          RW      Cause enables (0)
+0x014            ``IRQ_STATUS``          RW1C    [11:0] sticky interrupt causes (0)
+0x018            ``IRQ_ENABLE``          RW      [11:0] cause enables (0)
 0x01C            ``UCODE_IRQ``           RO      Last interrupt-cause word written by the microcode (0)
 0x020            ``RETRY_LIMIT``         RW      [7:0] (3)
 0x024            ``ERR_LIMIT``           RW      [7:0] (4)
@@ -163,7 +164,8 @@ Offset           Name                    Access  Fields (reset value)
 0x0D0            ``TRAIN_ROW``           RW      [16:0] row used by training reads and writes (0)
 0x0D4            ``TRAIN_BANK``          RW      [3:0] bank group and bank for training, {bg, ba} (0)
 0x100 + 4 i      ``PARAM[i]``            RW      32-bit parameter i, i = 0 to 15 (0)
-0x200 + 4 c      ``ERR_COUNT[c]``        RO      [15:0] saturating count of error class c
+0x200 + 4 c      ``ERR_COUNT[c]``        RO      [15:0] saturating count of error class c, c = 1 to 12 (c = 0
+                                                 reads 0)
 0x240            ``ERR_FIRST``           RO      [3:0] class, [27:16] PC, [31] logged
 0x244            ``ERR_LAST``            RO      Same layout as ``ERR_FIRST``
 0x400 + 4 b      ``RD_DQ[b]``            RO      [5:0] live read DQ code of bit b
@@ -176,6 +178,8 @@ Offset           Name                    Access  Fields (reset value)
 ===============  ======================  ======  ===================================================================
 
 Bits and lanes above the build's ``NumBits`` and ``NumLanes`` hold no register.
+The result RAM is not reset, so a word that no job has written reads an
+undefined value.
 
 Interrupts
 ~~~~~~~~~~
@@ -190,7 +194,7 @@ Bit  Cause              Set when
 0    JOB_DONE           The microcode writes an interrupt-cause word with bit 0 set
 1    JOB_FAILED         The microcode writes an interrupt-cause word with bit 1 set
 2    FATAL              The sequencer halts
-3    CHECKER            A control-flow error is detected
+3    CHECKER            A control-flow error (class 1 to 8) is detected
 4    PATCH_VERIFIED     A patch passes verification
 5    PATCH_REJECTED     A patch fails verification
 6    PATCH_SWAPPED      The banks swap
@@ -450,6 +454,10 @@ Offset         Name                      Access  Fields
 0x800 + 4 k    ``IMAGE[k]``              RW      Shadow image word k, k = 0 to 511
 =============  ========================  ======  ==========================================================
 
+After reset every patch register reads 0, except ``PATCH_CTRL``, which reads
+0x4 because redirects are off until the first swap. ACTIVATE and CANCEL read 0.
+Offsets of the window that hold no register return PSLVERR.
+
 States: 0 idle, 1 verifying, 2 pending, 3 active, 4 rejected, 5 fallback.
 Reject causes, in the order they are checked: 7 size, 2 ROM identifier,
 3 version, 4 offset outside the image, 5 two entries with one ROM address,
@@ -494,6 +502,7 @@ it                                                         are committed values 
 Microcode read of an address with a buffer entry           The youngest buffer entry wins over the RAM
 ``CMD`` written while a job runs                           The command event stays pending and is taken at the next idle wait
 ``CTRL.ABORT`` during a swap                               The swap completes; the abort then takes the recovery path
+``CTRL.ABORT`` while no job runs                           The recovery path reports a failed job 0 (reason 5)
 Tracking interval during a firmware job                    The tracking event stays pending and is taken at the next idle wait
 Shadow write in the swap cycle                             Refused with PSLVERR (the shadow is locked until the swap ends)
 Interrupt cause fires while firmware clears it             The cause stays set
