@@ -46,3 +46,24 @@ Timing
   expected to close.
 * ``make synth`` checks hold on an ideal clock without wires, and reset
   recovery and removal are not timed before placement.
+
+Top-level tests
+---------------
+
+* ``top_reset_each`` fails: after ``phy_rst_ni`` is released, the first APB
+  access (started on the second rising edge, as the Resets section allows)
+  takes 4 wait states, and with both resets released together the access
+  started on the fourth edge takes 2. The block leaves reset on the sixth
+  edge after the PHY reset is released instead of the second.
+* ``top_wl_refresh_owed`` fails: with ``T_REFI`` 400 and ``REF_OWED_LIMIT``
+  2, the PHY codes change while a leveling pulse waits for its capture, no
+  refresh reaches the DRAM for more than nine ``T_REFI`` while the block owns
+  the bus, a REFRESH error follows and the job ends halted (reason 6).
+* ``top_dfi_violation`` fails: after the controller drives a command inside a
+  leveling window, DFI_ERR and ``ERR_COUNT[10]`` are raised, but 4,000 cycles
+  later the window is still held, MR1 still has the leveling bit and the job
+  still reads running.
+* The top-level testbench compiles under Verilator, where ``apb_map``,
+  ``wl_basic``, ``patch_wl_mid`` and ``patch_reject`` pass. ``reset_each``
+  also reports an APB stability assertion there that the simulator does not
+  report.

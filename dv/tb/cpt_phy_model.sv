@@ -1,0 +1,372 @@
+// PHY analog and DRAM data path around the rank model.
+// Every training read, MPR read and leveling pulse the block issues while it owns
+// the bus is evaluated against the codes of that cycle and returned as one capture,
+// in order, a fixed latency later. Eyes, gate windows and leveling edges come from
+// ground-truth tables that the tests set and read back.
+
+module cpt_phy_model
+  import cpt_pkg::*;
+  import cpt_dv_pkg::*;
+#(
+  parameter int unsigned NumLanes = MaxLanes,
+  parameter int unsigned NumBits = NumLanes * LaneBits
+) (
+  input  logic                               clk_i,
+  input  dfi_cmd_t [NumPhases-1:0]           cmd_i,
+  input  logic                               block_owns_i,
+
+  input  code_t [NumBits-1:0]                rd_dq_i,
+  input  code_t [NumBits-1:0]                wr_dq_i,
+  input  code_t [NumLanes-1:0]               wr_dqs_i,
+  input  code_t [NumLanes-1:0]               rd_gate_i,
+  input  code_t [NumLanes-1:0]               rd_vref_i,
+
+  input  logic                               trn_wrdata_valid_i,
+  input  logic [BurstBeats-1:0][NumBits-1:0] trn_wrdata_i,
+  input  logic                               wl_pulse_i,
+
+  output logic                               cap_valid_o,
+  output logic [BurstBeats-1:0][NumBits-1:0] cap_data_o,
+  output logic [NumLanes-1:0]                cap_gate_o
+);
+
+  typedef logic [BurstBeats-1:0][NumBits-1:0] burst_t;
+
+  typedef struct packed {
+    longint                 issue;
+    longint                 due;
+    logic [1:0]             kind;
+    burst_t                 data;
+    logic [NumLanes-1:0]    gate;
+  } capture_t;
+
+  localparam logic [1:0] KindRead = 2'd0;
+  localparam logic [1:0] KindMpr = 2'd1;
+  localparam logic [1:0] KindLevel = 2'd2;
+
+  // Ground truth
+  int wl_tap[NumLanes];
+  int gate_center[NumLanes];
+  int gate_half = 4;
+  int rd_center[NumBits];
+  int rd_half_max = 10;
+  int rd_vref_opt[NumLanes];
+  int rd_vref_slope = 2;
+  int wr_center[NumBits];
+  int wr_half_max = 9;
+  int dram_vref_opt = 24;
+  int wr_vref_slope = 3;
+
+  // Behaviour
+  int unsigned capture_latency = 12;
+  int unsigned settle = 4;
+  int unsigned drift_period[NumLanes];
+  int          drift_sign[NumLanes];
+  longint      drift_start = 0;
+  bit          noise_enable = 1'b1;
+  int unsigned drop_captures = 0;
+  bit          verbose = 1'b0;
+
+  // Results
+  int unsigned errors = 0;
+  int unsigned settle_errors = 0;
+  int unsigned interlock_errors = 0;
+  int unsigned port_errors = 0;
+  int unsigned reads = 0;
+  int unsigned mpr_reads = 0;
+  int unsigned writes = 0;
+  int unsigned pulses = 0;
+  int unsigned captures = 0;
+  int unsigned code_changes = 0;
+  int unsigned min_settle_seen = 1000;
+  longint      cycle = 0;
+  longint      last_change = -1000000;
+
+  capture_t    pending[$];
+  code_t [NumBits-1:0]  rd_dq_q;
+  code_t [NumBits-1:0]  wr_dq_q;
+  code_t [NumLanes-1:0] wr_dqs_q;
+  code_t [NumLanes-1:0] rd_gate_q;
+  code_t [NumLanes-1:0] rd_vref_q;
+  bit          codes_seen;
+  int unsigned rng;
+
+  logic wl_mode;
+  logic mpr_mode;
+  logic vref_train;
+
+  cpt_ddr4_rank #(
+    .NumBits(NumBits)
+  ) u_rank (
+    .clk_i       (clk_i),
+    .cmd_i       (cmd_i),
+    .block_owns_i(block_owns_i),
+    .wl_pulse_i  (wl_pulse_i),
+    .wl_mode_o   (wl_mode),
+    .mpr_mode_o  (mpr_mode),
+    .vref_train_o(vref_train)
+  );
+
+  initial begin
+    cap_valid_o = 1'b0;
+    cap_data_o = '0;
+    cap_gate_o = '0;
+    codes_seen = 1'b0;
+    rng = 32'h0BAD_5EED;
+    for (int l = 0; l < NumLanes; l++) begin
+      drift_period[l] = 0;
+      drift_sign[l] = 1;
+    end
+    randomize_truth(1, 0);
+  end
+
+  function automatic void fail(string msg);
+    errors++;
+    $error("[phy] cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic int unsigned rand_below(int unsigned n);
+    return (n == 0) ? 0 : (xorshift(rng) % n);
+  endfunction
+
+  function automatic int abs_int(int value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  function automatic int clamp_code(int value);
+    return (value < 0) ? 0 : (value > NumTaps - 1) ? NumTaps - 1 : value;
+  endfunction
+
+  // New ground truth. corner 1 puts lane 0's edges at tap 0 and the last lane's at
+  // the last tap.
+  function automatic void randomize_truth(int unsigned seed, int corner);
+    int base;
+    rng = (seed == 0) ? 32'h0BAD_5EED : seed * 32'h9E37_79B9 + 1;
+    void'(xorshift(rng));
+    for (int l = 0; l < NumLanes; l++) begin
+      wl_tap[l] = 8 + rand_below(48);
+      gate_center[l] = 12 + rand_below(40);
+      rd_vref_opt[l] = 20 + rand_below(24);
+      base = 16 + rand_below(32);
+      for (int k = 0; k < LaneBits; k++) rd_center[l*LaneBits+k] = base + rand_below(7) - 3;
+      base = 16 + rand_below(32);
+      for (int k = 0; k < LaneBits; k++) wr_center[l*LaneBits+k] = base + rand_below(7) - 3;
+    end
+    if (corner != 0) begin
+      wl_tap[0] = 1;
+      wl_tap[NumLanes-1] = NumTaps - 1;
+      gate_center[0] = gate_half;
+      gate_center[NumLanes-1] = NumTaps - 1 - gate_half;
+    end
+  endfunction
+
+  // Ground-truth accessors
+  function automatic int drift_now(int lane);
+    if (drift_period[lane] == 0 || cycle < drift_start) return 0;
+    return drift_sign[lane] * int'((cycle - drift_start) / drift_period[lane]);
+  endfunction
+
+  function automatic int true_wl_tap(int lane);
+    return wl_tap[lane];
+  endfunction
+
+  function automatic int true_gate_center(int lane);
+    return gate_center[lane] + drift_now(lane);
+  endfunction
+
+  function automatic int true_rd_center(int bit_index);
+    return rd_center[bit_index] + drift_now(bit_index / LaneBits);
+  endfunction
+
+  function automatic int true_wr_center(int bit_index);
+    return wr_center[bit_index];
+  endfunction
+
+  function automatic int true_rd_vref(int lane);
+    return rd_vref_opt[lane];
+  endfunction
+
+  function automatic int true_dram_vref();
+    return dram_vref_opt;
+  endfunction
+
+  function automatic int rd_half(int lane, int vref);
+    int half = rd_half_max - abs_int(vref - rd_vref_opt[lane]) / rd_vref_slope;
+    return (half < 0) ? 0 : half;
+  endfunction
+
+  function automatic int wr_half();
+    int half = wr_half_max - abs_int(int'(u_rank.mr[6][5:0]) - dram_vref_opt) / wr_vref_slope;
+    return (half < 0) ? 0 : half;
+  endfunction
+
+  // Pass inside the eye, fail outside, a coin toss on the edge tap
+  function automatic bit inside_eye(int code, int center, int half);
+    int distance = abs_int(code - center);
+    if (distance < half) return 1'b1;
+    if (distance == half) return noise_enable ? bit'(rand_below(2)) : 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit level_sample(int lane);
+    int distance = int'(wr_dqs_i[lane]) - wl_tap[lane];
+    if (distance <= -2) return 1'b0;
+    if (distance >= 1) return 1'b1;
+    if (!noise_enable) return (distance >= 0);
+    if (distance == -1) return (rand_below(4) == 0);
+    return (rand_below(4) != 0);
+  endfunction
+
+  function automatic logic [7:0] garble();
+    logic [7:0] mask = 8'(rand_below(255) + 1);
+    return mask;
+  endfunction
+
+  // Read data as captured with this cycle's codes
+  function automatic capture_t read_capture(burst_t data, logic [1:0] kind);
+    capture_t cap;
+    cap.issue = cycle;
+    cap.due = cycle + capture_latency;
+    cap.kind = kind;
+    cap.data = data;
+    for (int l = 0; l < NumLanes; l++) begin
+      cap.gate[l] = inside_eye(rd_gate_i[l], true_gate_center(l), gate_half);
+      for (int k = 0; k < LaneBits; k++) begin
+        int b = l * LaneBits + k;
+        logic [7:0] flip;
+        flip = '0;
+        if (!cap.gate[l]) flip = 8'(rand_below(256));
+        else if (!inside_eye(rd_dq_i[b], true_rd_center(b), rd_half(l, rd_vref_i[l]))) flip = garble();
+        for (int beat = 0; beat < BurstBeats; beat++) cap.data[beat][b] ^= flip[beat];
+      end
+    end
+    return cap;
+  endfunction
+
+  function automatic capture_t level_capture();
+    capture_t cap;
+    cap.issue = cycle;
+    cap.due = cycle + capture_latency;
+    cap.kind = KindLevel;
+    cap.gate = '1;
+    for (int beat = 0; beat < BurstBeats; beat++) begin
+      for (int b = 0; b < NumBits; b++) cap.data[beat][b] = rand_below(2);
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      bit sample = level_sample(l);
+      for (int k = 0; k < LaneBits; k++) cap.data[0][l*LaneBits+k] = sample;
+    end
+    return cap;
+  endfunction
+
+  // Write data as the DRAM receives it
+  function automatic burst_t write_receive(burst_t data);
+    burst_t received = data;
+    int half = wr_half();
+    for (int b = 0; b < NumBits; b++) begin
+      if (!inside_eye(wr_dq_i[b], true_wr_center(b), half)) begin
+        logic [7:0] flip = garble();
+        for (int beat = 0; beat < BurstBeats; beat++) received[beat][b] ^= flip[beat];
+      end
+    end
+    return received;
+  endfunction
+
+  function automatic void check_settle(string what);
+    longint gap = cycle - last_change;
+    if (gap < min_settle_seen) min_settle_seen = int'(gap);
+    if (gap < settle) begin
+      settle_errors++;
+      fail($sformatf("%s %0d cycles after a code change, SETTLE %0d", what, gap, settle));
+    end
+  endfunction
+
+  always @(posedge clk_i) begin
+    bit block_wr;
+    bit any_cmd;
+    bit changed;
+    logic cap_next;
+
+    // Code changes and the capture interlock
+    changed = codes_seen && (rd_dq_i != rd_dq_q || wr_dq_i != wr_dq_q || wr_dqs_i != wr_dqs_q ||
+                             rd_gate_i != rd_gate_q || rd_vref_i != rd_vref_q);
+    if (changed) begin
+      code_changes++;
+      last_change = cycle;
+      foreach (pending[i]) begin
+        if (pending[i].issue < cycle) begin
+          interlock_errors++;
+          fail($sformatf("codes changed while a burst issued in cycle %0d waits for its capture",
+                         pending[i].issue));
+          break;
+        end
+      end
+    end
+    rd_dq_q = rd_dq_i;
+    wr_dq_q = wr_dq_i;
+    wr_dqs_q = wr_dqs_i;
+    rd_gate_q = rd_gate_i;
+    rd_vref_q = rd_vref_i;
+    codes_seen = 1'b1;
+
+    // Commands of this cycle
+    block_wr = 1'b0;
+    any_cmd = 1'b0;
+    for (int p = 0; p < NumPhases; p++) begin
+      ddr_op_t op;
+      op = decode(cmd_i[p]);
+      if (op.cmd != CmdDes) any_cmd = 1'b1;
+      if (!block_owns_i) continue;
+      if (op.cmd == CmdRd) begin
+        check_settle(mpr_mode ? "MPR read" : "training read");
+        if (mpr_mode) mpr_reads++;
+        else reads++;
+        pending.push_back(read_capture(u_rank.load_burst(op.bank, op.col), mpr_mode ? KindMpr : KindRead));
+      end else if (op.cmd == CmdWr) begin
+        check_settle("training write");
+        writes++;
+        block_wr = 1'b1;
+        if (trn_wrdata_valid_i !== 1'b1) begin
+          port_errors++;
+          fail("training WR without write data valid in its cycle");
+        end
+        u_rank.store_burst(op.bank, op.col, write_receive(trn_wrdata_i));
+      end
+    end
+    if (trn_wrdata_valid_i === 1'b1 && !block_wr) begin
+      port_errors++;
+      fail("training write data valid without a training WR in the same cycle");
+    end
+    if (wl_pulse_i === 1'b1) begin
+      pulses++;
+      if (any_cmd) begin
+        port_errors++;
+        fail("command driven in the cycle of a leveling pulse");
+      end
+      if (!block_owns_i) begin
+        port_errors++;
+        fail("leveling pulse while the block does not own the bus");
+      end
+      check_settle("leveling pulse");
+      pending.push_back(level_capture());
+    end
+
+    // Capture for the next cycle
+    cap_next = 1'b0;
+    if (pending.size() > 0 && pending[0].due <= cycle + 1) begin
+      capture_t cap;
+      cap = pending.pop_front();
+      if (drop_captures > 0) begin
+        drop_captures--;
+      end else begin
+        cap_next = 1'b1;
+        cap_data_o <= cap.data;
+        cap_gate_o <= cap.gate;
+        captures++;
+      end
+    end
+    cap_valid_o <= cap_next;
+    cycle <= cycle + 1;
+  end
+
+endmodule
