@@ -74,9 +74,10 @@ Resets
 The two resets are independent.
 
 ``phy_rst_ni`` resets everything, including the live and committed PHY
-settings (every code to 0). Its assertion takes effect at once and its release
-is synchronized (the block leaves reset on the second rising edge of ``clk_i``
-after the release).
+settings (every code to 0). Its assertion takes effect at once. Its release is
+synchronized: the PHY settings leave reset on the second rising edge of
+``clk_i`` after the release, and the rest of the block, whose reset follows
+them, on the sixth.
 
 ``rst_ni`` resets everything except the PHY settings. Its assertion is
 synchronized: two cycles after ``rst_ni`` falls the settings are isolated and
@@ -277,7 +278,9 @@ PHY training port
 The PHY settings are driven from flops and change only inside a granted
 window. A setting write never happens while a training burst waits for its
 capture, and the block issues no training burst for ``SETTLE`` cycles after a
-setting change. The PHY needs at most 8 cycles to settle (``SETTLE`` ≤ 8).
+setting change. The one exception is the restore after a detected error, which
+happens in the next cycle whatever is outstanding, because the captures of
+bursts issued before the error are discarded. The PHY needs at most 8 cycles to settle (``SETTLE`` ≤ 8).
 
 For a training write, ``phy_trn_wrdata_valid_o`` and ``phy_trn_wrdata_o`` are
 presented in the cycle the WR command appears on ``dfi_phy_cmd_o``. The PHY
@@ -408,8 +411,11 @@ when the error is a control-flow class (1 to 8) and the running job has
 fetched from the overlay since it started, redirects are disabled and
 PATCH_FALLBACK is raised. The sequencer then runs the recovery routine from
 the ROM, which restores the DRAM mode registers if the block owns the bus,
-releases the window, and either ends the job as failed or halts after
-``ERR_LIMIT`` consecutive errors. Errors of classes 9 to 12 never cause a
+releases the window, and waits until the window has ended. It then retries
+the job from the step recorded in its last committed progress record, up to
+``RETRY_LIMIT`` times, ends it as failed after that, and halts after
+``ERR_LIMIT`` consecutive errors without a completed job. The halt comes only
+after the release. Errors of classes 9 to 12 never cause a
 fallback, and ABORT is not counted as a fault.
 
 Checkpoints
