@@ -140,7 +140,7 @@ Offset           Name                    Access  Fields (reset value)
 0x03C            ``TRACK_HYSTERESIS``    RW      [3:0] consecutive votes before a move (2)
 0x040            ``TRACK_SKIP_COUNT``    RO      [15:0] tracking windows skipped at the grant bound, saturating
 0x044            ``WIN_COUNT``           RO      [15:0] windows released, saturating
-0x048            ``WIN_LEN_MAX``         RO      [15:0] longest window, grant to release, in cycles
+0x048            ``WIN_LEN_MAX``         RO      [15:0] longest window, in cycles in which the block owned the bus
 0x04C            ``WIN_LEN_LAST``        RO      [15:0] last window length
 0x080            ``T_RCD``               RW      [7:0] (6)
 0x084            ``T_RP``                RW      [7:0] (6)
@@ -208,7 +208,10 @@ Bit  Cause              Set when
 
 Microcode status and interrupt-cause words pass through the write buffer
 behind the results written before them, so firmware that sees JOB_DONE can
-read every result of that job in the same cycle.
+read every result of that job in the same cycle. The job's window may still
+be held for a few hundred cycles after JOB_DONE, while its release runs out
+the DRAM timings, so firmware that wants to reset the block waits for
+``STATUS.WIN_HELD`` to clear.
 
 DFI
 ---
@@ -478,7 +481,8 @@ A patch passes when the CRC matches, the ROM identifier equals the ROM's, the
 version is greater than the active version, every valid entry's overlay
 offset is below WORDS, no two valid entries share a ROM address, and no entry
 lies in the protected ROM range. A pass raises PATCH_VERIFIED and the state
-becomes pending. A failure raises PATCH_REJECTED with its cause.
+becomes pending. A failure raises PATCH_REJECTED with its cause and unlocks
+the shadow.
 
 From ACTIVATE until the swap, or until firmware writes CANCEL, every shadow
 write returns PSLVERR and changes nothing. A pending patch swaps in at the
