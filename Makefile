@@ -26,6 +26,7 @@ all: lint test elab
 ucode:
 	$(PYTHON) ucode/cpt_asm.py rom ucode/rom.s --out-rtl rtl --out $(UCODE_OUT)
 	$(PYTHON) ucode/cpt_asm.py patches dv/tests/cases --rom $(UCODE_OUT)/rom.sym --out $(UCODE_OUT)
+	$(PYTHON) dv/fault/gen_programs.py --out $(UCODE_OUT)/fault
 
 lint:
 	@mkdir -p $(BUILD)

@@ -7,12 +7,28 @@ that is known, with its reason.
 Features not built yet
 ----------------------
 
-* The fault-injection campaign (detection rate and latency of single-bit
-  upsets, a thousand clean runs) is not written.
 * Read gate, read eye, write eye, two-dimensional Vref and tracking jobs are
   not yet exercised at the top level, and the training and drift targets are
   not yet measured.
 * Layout is not yet run.
+
+Control-flow checking
+---------------------
+
+* Of 6,025 PC, stack and word upsets that alter control flow in
+  ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
+  the 95% target, but three PC upsets are detected late (83 to 410 cycles)
+  and six are missed. In most of
+  them the PC lands on a word of another block at the same body position.
+  A wrong CALL is caught only after the subroutine returns, and a wrong WAITE
+  for an event that never comes hangs the sequencer undetected because the
+  timer holds while waiting.
+* A RET of another block at the right body position, a jump or return within
+  one entry class and a call onto the recovery vector pass every check. The
+  microcode document names the class limit, the other two are not named
+  there.
+* The fault campaign injects no upsets into overlay code, redirects, loop
+  counters, flags, registers or the wait timer.
 
 Coverage
 --------
@@ -59,6 +75,11 @@ Top-level tests
   2, the PHY codes change while a leveling pulse waits for its capture, no
   refresh reaches the DRAM for more than nine ``T_REFI`` while the block owns
   the bus, a REFRESH error follows and the job ends halted (reason 6).
+* ``top_wl_lane_words`` fails: every training job writes the result words of
+  all five lanes, so a lane outside the mask, or lane 4 of a build without
+  ECC, gets its words overwritten (with 0) where the microcode document says
+  they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
+  with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
 * ``top_dfi_violation`` fails: after the controller drives a command inside a
   leveling window, DFI_ERR and ``ERR_COUNT[10]`` are raised, but 4,000 cycles
   later the window is still held, MR1 still has the leveling bit and the job

@@ -134,3 +134,184 @@ path of the write buffer, CRC and verification of the patch manager, the
 sequencer and the checker's block FSM. The base case of the ``patch`` proof
 is eight cycles, which does not reach a locked shadow, so a fault there shows
 up as UNKNOWN rather than as a counterexample. The target still fails on it.
+
+Fault injection
+---------------
+
+The fault campaign measures how well the control-flow checker catches
+single-bit upsets in the sequencer. Its testbench, ``dv/fault/tb_cpt_fault.sv``,
+holds only ``cpt_seq`` and ``cpt_cfc``, connected as in ``cpt_top``. A
+behavioral memory serves the ROM port with one cycle of read latency, the
+overlay port returns zero words and the redirect CAM never hits. The other
+units are deterministic stubs: unit registers answer with fixed data in the
+next cycle, the write buffer is always ready and answers reads after a fixed
+latency, the command port drops ready in a fixed pattern, a window request is
+answered after a fixed delay (every fourth one refused in some schedules),
+sweeps and groups end after fixed delays, and the command, tick and
+refresh-owed events come on a fixed schedule. Since nothing in the bench
+depends on chance once a schedule is drawn, a run with an upset is cycle for
+cycle the same as the run without it until the upset takes effect.
+
+Programs and schedules
+~~~~~~~~~~~~~~~~~~~~~~
+
+Two kinds of program run in the bench. The ROM image of ``make ucode`` runs
+one command from its idle loop (codes 1 to 5 and 7, and code 6 followed by
+one tracking tick), and the run ends when the sequencer is back in the idle
+wait. ``dv/fault/gen_programs.py`` writes 48 random programs (generator seed
+0x5EED), assembles each with ``ucode/cpt_asm.py`` at ROM addresses and packs
+them into ``build/ucode/fault``. They hold straight-line ALU, unit-register and
+result-RAM work, if and if-else branches on flags and group results, counted
+loops up to two deep, calls two deep, timer and event waits, window requests
+with groups, and sweeps. Such a run ends at its HALT. Every run draws its own
+stub schedule from the seed given in ``+FAULT_SEED``.
+
+``CFC_TIMEOUT`` is programmed to the image's longest block, as the assembler
+reports it, plus 32 cycles. That gives 102 cycles for the ROM (``LongestBlock``
+of 70) and 44 to 52 cycles for the random programs.
+
+Upsets
+~~~~~~
+
+Each upset flips one bit for one cycle, at a cycle drawn over the whole
+fault-free run, so waits and stalls are hit as often as they occur. The
+testbench forces the flipped value in the second half of the cycle and
+releases it before the next edge. A register keeps the forced value until its
+next update, so this acts exactly like an upset of the flop.
+
+=================  ==========================================  ==========================
+Site               Signal                                      Bits
+=================  ==========================================  ==========================
+PC                 ``u_seq.u_fetch.fetch_pc_q``                12
+Call stack         ``u_seq.u_exec.u_stack.entries_q``          One of the live entries
+                                                               (below the call depth), 12
+Fetched word       The ROM data port of the sequencer (a net,  32
+                   forced through the next clock edge)
+Signature register ``u_cfc.u_sig.sreg_q``                      16
+=================  ==========================================  ==========================
+
+The assertions of ``cpt_cfc_sig`` (``PushClears`` and ``PopRestores`` fired)
+report an upset of ``sreg_q`` themselves, so the assertions of that instance
+are switched off during the runs with an upset there.
+
+Definitions
+~~~~~~~~~~~
+
+Every run without an upset records the words handed to the checker
+(``cfc_word_o``, PC and word). A run with an upset compares its own words
+with that list in order.
+
+* An upset alters control flow if a handed word differs in PC or value from
+  the fault-free word at the same position, or if the run hands fewer words
+  than the fault-free run by its end. An upset that does neither has no
+  effect and is left out of the rate.
+* The divergence is the cycle of the first differing word. For a run that
+  only stops handing words, it is the cycle in which the fault-free run
+  handed the first missing one.
+* An upset is detected if ``err_o`` pulses after it, with any class. The
+  latency is the number of cycles from the divergence to the ``err_o``
+  pulse, waits and stalls included. A detection is within the bound when the
+  latency is at most ``CFC_TIMEOUT`` + 1, because ``err_o`` follows the
+  timeout by one cycle.
+* After every detection the sequencer must raise ``cfc_exec.vector`` and its
+  next handed word must be the recovery vector (0x004). A run that does not
+  fails the test.
+* An upset of the signature register changes no fetched word. We count it as
+  effective when the next block event after it reads the register (a SIGD,
+  which forms s, or a CALL, which pushes it). When a SIGS, RET or vector
+  overwrites the register first, or the program halts, the upset is counted
+  as overwritten or never checked. Its latency is taken from the upset.
+
+A run with no detection is watched for 16,384 cycles past the divergence, so
+that a late detection can be told from a miss.
+
+Results
+~~~~~~~
+
+Two tests of ``dv/tests/testlist`` run under ``make test``. ``fault_clean``
+runs 1,000 programs with no upset (371 ROM jobs and 629 random programs with
+their own schedules, 1,536,122 cycles in all) and passes when none raises an
+error and each finishes. ``fault_campaign`` draws 105 images (35 ROM jobs,
+five of each command, and 70 random program runs) and injects 25 upsets per
+site into each, into the call stack only in runs that make calls. Its
+fault-free runs are clean runs too. It passes only when at least 95% of the
+PC, stack and word upsets that alter control flow are detected within the
+bound and no clean run raises an error. A detection after the bound counts as
+a miss.
+The two take a few seconds and about half a minute in the simulator.
+
+Measured with ``make test`` (``fault_campaign``, seed 1, ROM identifier
+0x1E2653C3):
+
+=================  ========  =====  =======  ========  ====  ======  ======  ===========  =====
+Site               Injected  Held   Altered  In bound  Late  Missed  Rate    Worst in     Worst
+                                                                             bound
+=================  ========  =====  =======  ========  ====  ======  ======  ===========  =====
+PC                 2,625     1,084  2,348    2,339     3     6       99.6%   55           410
+Call stack         2,375     982    2,375    2,375     0     0       100%    2            2
+Fetched word       2,625     1,072  1,302    1,302     0     0       100%    1            1
+PC, stack, word    7,625     3,138  6,025    6,016     3     6       99.9%   55           410
+Signature reg.     2,625     1,114  2,180    2,180     0     0       100%    357          357
+=================  ========  =====  =======  ========  ====  ======  ======  ===========  =====
+
+"Held" counts upsets injected in a cycle in which the sequencer was waiting or
+stalled. Latencies are in cycles. For the signature register "Altered" counts
+the effective upsets and the latency runs from the upset, because the next
+check may come after a wait or a whole subroutine. Of its other 445 upsets,
+432 were overwritten before use and 13 were never checked before the end.
+
+The classes raised were, for the PC, ENTER_EXIT 1,235, ILLEGAL 588,
+BLOCK_LEN 317, SIGNATURE 200 and STACK 2; for the call stack, ENTER_EXIT
+1,419, ILLEGAL 549 and SIGNATURE 407; PARITY for every fetched word; and
+SIGNATURE for every signature-register upset. Every detection entered the
+recovery vector, and ``fault_clean`` saw no error in 1,000 runs.
+
+The rate meets the 95% of the specification. Three PC upsets were detected
+late and six were missed, and these escapes are listed in the known issues. In seven of them the PC lands on a word of
+another block at the same distance from the block start, so the header order
+and the body count still hold, and in two a branch or call target flips:
+
+* A CALL of another block takes the place of the word. The wrong subroutine
+  is entered with cleared signature registers and passes every check, so the
+  error shows only at the block entry after its return. For example, in a
+  random program a flip of PC bit 7 at 0x0FD fetches the CALL at 0x07D, and
+  SIGNATURE comes 410 cycles later. The three late detections (83 to 410
+  cycles) are of this kind. A foreign SIGA followed by its block's CALL does
+  the same.
+* A WAITE of another block takes its place. When its event never comes (a
+  sweep or group that was never started, or a second command) the sequencer
+  hangs, and since the timer holds while waiting nothing is detected. Three
+  misses are of this kind, one of them in the ROM's idle loop. A WAITT in the
+  same place delays the detection by its wait, which does not count toward
+  the timeout.
+* The rest of the block comes from another block that ends in a RET at the
+  same position. The return restores the caller's signature, so nothing is
+  detected (one miss, in ROM job 1, where a flip of PC bit 3 at 0x237 fetches
+  0x23F).
+* A jump into a block of the same entry class passes, as the microcode
+  document says of jumps within one class. In a random program the loop head
+  and the block after its BLC share a class, so a flipped join jump skips the
+  loop (one miss).
+* A call whose target flips onto the recovery vector passes, because vectors
+  and subroutines share the class of constant zero (one miss).
+
+Counted without waiting and stalled cycles, one of the three late detections
+(26 of its 83 cycles) would be within the bound.
+
+Limits of the campaign
+~~~~~~~~~~~~~~~~~~~~~~
+
+The bench runs without the patch manager, so the overlay, the redirect CAM and
+mid-block redirects see no upsets. The error inputs of the other units are
+tied off, and the stubs are not the real units, so a wait that the real engine
+would end with an error can hang in the bench. Only single-bit, single-cycle
+upsets of the four sites are injected, and no other sequencer state (loop
+counters, flags, the register file, the wait timer). One seed is run in ``make
+test``, and the figures depend on the programs drawn. A different draw of the
+random programs (the same generator with its random calls in another order)
+gave 3,997 of 4,008 (99.7%) on those programs, with 3 late detections and 8
+misses. Three of the misses were call-stack upsets, in which the return
+address lands on the header of a block of the same entry class. The testbench
+also builds and gives the same table under Verilator with ``--binary --timing
+--assert``, with a warning for each forced register that it is driven from two
+processes.
