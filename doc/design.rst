@@ -274,6 +274,42 @@ tracking pass. The edge unit raises ``owner_o`` for the whole pass, issues its
 own groups and setting writes, and pulses ``done_o`` at the end, which is the
 ``EvSweep`` event. ``tick_o`` pulses at every tracking interval.
 
+A sweep can be paused at a point boundary, so that the microcode can leave a
+mode in which DDR4 forbids refresh and let the engine pay back the owed
+refreshes. Writing bit 0 of ``EdgeIdxControl`` asks for a pause. The unit
+finishes the point under way and takes its group result, then restores the
+swept delays as at the end of a sweep, drops ``owner_o``, sets the
+paused flag and pulses ``done_o``. Live equals committed again, so the mode
+can be left cleanly. Writing bit 1 resumes: the unit raises ``owner_o`` in
+the cycle after the write and carries on from the next tap with every
+per-bit and per-lane accumulator as it was. The sweep then ends with
+``done_o`` as usual. A paused sweep reads as not busy. The configuration
+registers must not be written while a sweep is paused, because the resumed
+sweep reads them again.
+
+The unit drops a request it cannot take. A pause request that arrives during
+the last point, or while the sweep finishes, ends nothing early, and the
+sweep ends normally with the paused flag low. That is why the microcode
+reads the flag after ``EvSweep`` and does not assume that its request was
+taken. Tracking passes are short and are never paused. A ``SWEEP`` or a
+tracking start while a sweep is paused starts afresh and clears the flag,
+and an error aborts a paused sweep (aborted set, paused cleared).
+
+We chose an explicit request over letting the unit watch the refresh-owed
+event itself. The sequencer latches ``EvRefOwed`` until a ``WAITE`` takes it,
+so an event that fires between two sweeps is still seen, and the microcode
+alone knows which sweeps run in a held mode.
+
+======================  =============================  ==================================
+Index                   Write                          Read
+======================  =============================  ==================================
+``EdgeIdxControl``      [0] pause after the current    [0] pause requested and not yet
+                        point, [1] resume              taken
+``EdgeIdxStatus``       Ignored                        [0] busy, [1] tracking, [2] last
+                                                       pass aborted, [3] sweep paused,
+                                                       [7:4] last sweep mode
+======================  =============================  ==================================
+
 Patch manager
 ~~~~~~~~~~~~~
 

@@ -354,8 +354,8 @@ same operations with the zero-extended immediate as the second operand.
 least 2 cycles. Branch conditions: 0 Z,
 1 not Z, 2 N, 3 not N, 4 every active bit passed in the last group, 5 not 4,
 6 any bit passed, 7 none passed, 8 the last window request was granted, 9 not
-granted. Events: 0 command, 1 tracking interval, 2 sweep or tracking pass done,
-3 group done, 4 refresh owed, 5 bank swap.
+granted. Events: 0 command, 1 tracking interval, 2 sweep or tracking pass done
+or sweep paused, 3 group done, 4 refresh owed, 5 bank swap.
 
 Blocks and signatures
 ~~~~~~~~~~~~~~~~~~~~~

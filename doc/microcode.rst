@@ -96,7 +96,8 @@ Form                                              Meaning
 Unit registers are named by space and register: ``edge.start_tap``,
 ``edge.end_tap``, ``edge.bursts``, ``edge.lane_mask``, ``edge.lane[2]``,
 ``edge.bit[17]``, ``edge.vref_lane[3]``, ``edge.vref_bit[17]``,
-``edge.vref_index``, ``pat.mode``, ``pat.mpr_pattern``, ``pat.threshold``, ``pat.seed[1]``, ``regs.param3``,
+``edge.vref_index``, ``edge.control``, ``edge.status``, ``pat.mode``,
+``pat.mpr_pattern``, ``pat.threshold``, ``pat.seed[1]``, ``regs.param3``,
 ``regs.cmd``, ``regs.retry_limit``, ``regs.err_limit``, ``regs.track_cfg``,
 ``cfc.consecutive``, ``cfc.last_class``, ``cfc.count[4]``, ``dce.owed``,
 ``dce.win_kind``, ``seq.events``, ``seq.loop[1]``. An array index may also be
@@ -303,18 +304,27 @@ makes them the recovery point together with the results. A routine that
 fails puts back any setting it changed, so the release, which needs live
 equal to committed, is never held up. Every routine that enters a mode in
 which DDR4 forbids refresh sets the refresh hold first and clears it after
-leaving the mode. Because a sweep cannot be paused, the owed refreshes are
-paid back between sweeps: the routine leaves the mode, clears the hold and
-waits in steps of 256 cycles until ``dce.owed`` reads 0 before it sets the
-hold again. A refresh-owed event that ends a sweep wait only sends the
-routine back to wait for the sweep.
+leaving the mode. Before each sweep, ``pay_owed`` waits in steps of 256
+cycles until ``dce.owed`` reads 0 and then sets the hold.
+
+Every sweep wait also ends on the refresh-owed event. ``sweep_event`` then
+asks the edge unit to pause after its current point (``edge.control`` bit
+0), waits for ``EvSweep`` and reads the paused flag (``edge.status`` bit 3).
+The flag is low when the sweep ended before the request could be taken, and
+the routine goes on to its results. Otherwise the routine leaves the mode
+(MR1 = ``PARAM1``, MR3 = ``PARAM3``, or MR6 at the step's value with training
+off) and calls ``payback``, which clears the hold, waits 256 cycles at a time
+until ``dce.owed`` reads 0 and sets the hold again. The routine then writes
+the entry MRS again and resumes the sweep (``edge.control`` bit 1). The
+engine keeps tMOD and tWLMRD after the MRS, as it does at the start of a
+sweep. Note that a refresh-owed event that fires after a sweep has ended
+stays pending, so the next sweep pauses after its first point and finds
+nothing owed.
 
 Write leveling sets the hold, writes MR1 = ``PARAM1`` | 0x0080 and sweeps
 ``wr_dqs``. It stores the five lane results, checks that every lane in the
 mask found a transition, writes each enabled lane's tap to ``wr_dqs`` and
-restores MR1. If the refresh-owed event comes first, it leaves leveling
-mode, waits for the payback and re-enters. Note that the MRS waits for the
-command queue while the sweep holds it.
+restores MR1.
 
 Read gate sets MPR mode (MR3 = ``PARAM3`` | 0x0004) under the hold and
 sweeps ``rd_gate`` over MPR reads. Each lane's gate goes to its first
@@ -400,7 +410,7 @@ otherwise it ends the job as failed with reason 4.
 Budgets
 -------
 
-The ROM holds 2,011 of 2,048 words in 181 blocks. The longest block is
+The ROM holds 2,033 of 2,048 words in 191 blocks. The longest block is
 ``re_set0`` at 70 cycles (body and header), below the reset value of
 ``CFC_TIMEOUT``. No block has more than 8 write-buffer writes. ``make
 ucode`` prints these figures and the protected range.

@@ -38,6 +38,8 @@ module cpt_edge
   localparam int unsigned ReadArrayBit = 8;
   localparam int unsigned VrefOnBit = 8;
   localparam int unsigned VrefClearBit = 9;
+  localparam int unsigned PauseBit = 0;
+  localparam int unsigned ResumeBit = 1;
 
   // Configuration
   code_t               start_tap_q;
@@ -56,6 +58,10 @@ module cpt_edge
   logic        busy;
   logic        tracking;
   logic        aborted;
+  logic        paused;
+  logic        pause_asked;
+  logic        pause;
+  logic        resume;
   sweep_mode_e mode;
   logic        clear;
   logic        point;
@@ -112,6 +118,12 @@ module cpt_edge
   assign vref_clear = ureg_wr && (ureg_index == EdgeIdxVrefIndex) &&
                       ureg_req_i.wdata[VrefClearBit];
 
+  // EdgeIdxControl: [0] pause the running sweep after its current point,
+  // [1] resume a paused sweep. Both are one-cycle requests, and a request the
+  // unit cannot take (no sweep running, nothing paused) is dropped.
+  assign pause = ureg_wr && (ureg_index == EdgeIdxControl) && ureg_req_i.wdata[PauseBit];
+  assign resume = ureg_wr && (ureg_index == EdgeIdxControl) && ureg_req_i.wdata[ResumeBit];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_tap_q <= '0;
@@ -147,7 +159,8 @@ module cpt_edge
 
   assign lanes = lane_mask_q & ActiveLanes;
 
-  // Status: [0] busy, [1] tracking, [2] last pass aborted, [7:4] last sweep mode
+  // Status: [0] busy, [1] tracking, [2] last pass aborted, [3] sweep paused,
+  // [7:4] last sweep mode
   always_comb begin
     rdata = '0;
     case (ureg_index)
@@ -162,7 +175,8 @@ module cpt_edge
       EdgeIdxProbeOffset: rdata[DelayW-1:0] = probe_offset_q;
       EdgeIdxBank: rdata[3:0] = bank_q;
       EdgeIdxGateOffset: rdata[DelayW-1:0] = gate_offset_q;
-      EdgeIdxStatus: rdata[7:0] = {mode, 1'b0, aborted, tracking, busy};
+      EdgeIdxControl: rdata[PauseBit] = pause_asked;
+      EdgeIdxStatus: rdata[7:0] = {mode, paused, aborted, tracking, busy};
       // Result tables: the index hits at most one entry, so an OR of the
       // entries gives a flat AND-OR rather than a chain of 90 muxes
       default: begin
@@ -227,6 +241,8 @@ module cpt_edge
     .start_i        (start_i),
     .mode_i         (mode_i),
     .track_start_i  (track_start_i),
+    .pause_i        (pause),
+    .resume_i       (resume),
     .lanes_i        (lanes),
     .start_tap_i    (start_tap_q),
     .end_tap_i      (end_tap_q),
@@ -246,6 +262,8 @@ module cpt_edge
     .busy_o         (busy),
     .tracking_o     (tracking),
     .aborted_o      (aborted),
+    .paused_o       (paused),
+    .pause_asked_o  (pause_asked),
     .mode_o         (mode),
     .clear_o        (clear),
     .point_o        (point),

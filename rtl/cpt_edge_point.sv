@@ -3,6 +3,8 @@
 // take the result. A tracking pass runs four probe points and then one vector
 // write that moves the tracked delays. Both end with a single setting write
 // (the restore, or the move) and a done pulse; an error abandons the pass.
+// A sweep can also stop after any point but the last with the same restore
+// and done pulse, and later carry on from the next tap.
 
 `include "cpt_assert.svh"
 
@@ -19,6 +21,8 @@ module cpt_edge_point
   input  logic                  start_i,
   input  sweep_mode_e           mode_i,
   input  logic                  track_start_i,
+  input  logic                  pause_i,
+  input  logic                  resume_i,
   input  logic [MaxLanes-1:0]   lanes_i,
   input  code_t                 start_tap_i,
   input  code_t                 end_tap_i,
@@ -42,6 +46,8 @@ module cpt_edge_point
   output logic                  busy_o,
   output logic                  tracking_o,
   output logic                  aborted_o,
+  output logic                  paused_o,
+  output logic                  pause_asked_o,
   output sweep_mode_e           mode_o,
 
   // Sweep accumulation
@@ -85,6 +91,9 @@ module cpt_edge_point
   sweep_mode_e mode_q;
   logic        tracking_q;
   logic        aborted_q;
+  logic        paused_q;
+  logic        pause_q;
+  logic        pausing_q;
   logic        owner_q;
   logic        done_q;
   logic        clear_q;
@@ -112,6 +121,9 @@ module cpt_edge_point
   logic                last_point;
   code_t               next_tap;
   logic [1:0]          next_phase;
+  logic                sweeping;
+  logic                pause_req;
+  logic                resume;
   logic                err;
   logic                unused_bits;
 
@@ -129,6 +141,11 @@ module cpt_edge_point
   assign last_point = (tap_q >= end_tap_i);
   assign next_tap = tap_q + 1'b1;
   assign next_phase = phase_q + 1'b1;
+
+  // Pause and resume requests
+  assign sweeping = (state_q != StIdle) && !tracking_q;
+  assign pause_req = sweeping && (pause_q || pause_i);
+  assign resume = (state_q == StIdle) && paused_q && resume_i && !start_i && !track_start_i;
 
   // ---------------------------------------------------------------------------
   // Setting writes
@@ -168,7 +185,7 @@ module cpt_edge_point
     code_t [MaxLanes-1:0] tap_lanes;
     tap_bits = {MaxBits{next_tap}};
     tap_lanes = {MaxLanes{next_tap}};
-    if (state_q == StIdle) begin
+    if ((state_q == StIdle) && !paused_q) begin
       tap_bits = {MaxBits{start_tap_i}};
       tap_lanes = {MaxLanes{start_tap_i}};
     end
@@ -253,7 +270,7 @@ module cpt_edge_point
       StIdle: begin
         if (track_start_i) begin
           state_d = StLoad;
-        end else if (start_i) begin
+        end else if (start_i || resume) begin
           state_d = StWrite;
         end
       end
@@ -277,8 +294,10 @@ module cpt_edge_point
         if (result_valid_i) begin
           if (tracking_q) begin
             state_d = (phase_q == LastPhase) ? StFinal : StWrite;
+          end else if (last_point) begin
+            state_d = StFinish;
           end else begin
-            state_d = last_point ? StFinish : StWrite;
+            state_d = pause_req ? StFinal : StWrite;
           end
         end
       end
@@ -305,6 +324,9 @@ module cpt_edge_point
       mode_q <= SweepLevel;
       tracking_q <= 1'b0;
       aborted_q <= 1'b0;
+      paused_q <= 1'b0;
+      pause_q <= 1'b0;
+      pausing_q <= 1'b0;
       owner_q <= 1'b0;
       done_q <= 1'b0;
       clear_q <= 1'b0;
@@ -321,17 +343,20 @@ module cpt_edge_point
       clear_q <= 1'b0;
       finish_q <= 1'b0;
       commit_q <= 1'b0;
+      pause_q <= pause_req;
 
       case (state_q)
         StIdle: begin
           if (track_start_i) begin
             tracking_q <= 1'b1;
             aborted_q <= 1'b0;
+            paused_q <= 1'b0;
             owner_q <= 1'b1;
             phase_q <= '0;
           end else if (start_i) begin
             tracking_q <= 1'b0;
             aborted_q <= 1'b0;
+            paused_q <= 1'b0;
             owner_q <= 1'b1;
             mode_q <= mode_i;
             clear_q <= 1'b1;
@@ -339,6 +364,11 @@ module cpt_edge_point
             tap_q <= start_tap_i;
             wr_q <= sweep_write(mode_i, bit_mask, lane_mask, {MaxBits{start_tap_i}},
                                 {MaxLanes{start_tap_i}});
+          end else if (resume) begin
+            paused_q <= 1'b0;
+            owner_q <= 1'b1;
+            tap_q <= next_tap;
+            wr_q <= point_wr;
           end
         end
         StLoad: wr_q <= probe_wr;
@@ -366,6 +396,10 @@ module cpt_edge_point
               wr_q <= (phase_q == LastPhase) ? move_wr : probe_wr;
             end else if (last_point) begin
               finish_q <= 1'b1;
+            end else if (pause_req) begin
+              pause_q <= 1'b0;
+              pausing_q <= 1'b1;
+              wr_q <= restore_wr;
             end else begin
               tap_q <= next_tap;
               wr_q <= point_wr;
@@ -383,6 +417,9 @@ module cpt_edge_point
             owner_q <= 1'b0;
             done_q <= 1'b1;
             commit_q <= tracking_q;
+            paused_q <= pausing_q;
+            pausing_q <= 1'b0;
+            pause_q <= 1'b0;
           end
         end
         default: ;
@@ -390,7 +427,10 @@ module cpt_edge_point
 
       if (err) begin
         owner_q <= 1'b0;
-        aborted_q <= aborted_q || (state_q != StIdle);
+        aborted_q <= aborted_q || (state_q != StIdle) || paused_q;
+        paused_q <= 1'b0;
+        pause_q <= 1'b0;
+        pausing_q <= 1'b0;
         wr_q.valid <= 1'b0;
         req_q.valid <= 1'b0;
         done_q <= 1'b0;
@@ -423,6 +463,8 @@ module cpt_edge_point
   assign busy_o = (state_q != StIdle);
   assign tracking_o = tracking_q && (state_q != StIdle);
   assign aborted_o = aborted_q;
+  assign paused_o = paused_q;
+  assign pause_asked_o = pause_q;
   assign mode_o = mode_q;
 
   assign clear_o = clear_q;
@@ -448,10 +490,17 @@ module cpt_edge_point
   `CPT_ASSERT(NotWriteAndRequest_A, !(phy_wr_o.valid && dce_req_o.valid))
   `CPT_ASSERT(NoStartWhileBusy_A, busy_o |-> !(start_i || track_start_i))
   `CPT_ASSERT(DoneOnlyFromFinal_A, done_o |-> !owner_o)
+  `CPT_ASSERT(PausedIdle_A, paused_o |-> (!busy_o && !owner_o))
+  `CPT_ASSERT(PauseOnlySweeping_A, pause_asked_o |-> (busy_o && !tracking_q))
+  `CPT_ASSERT(PausingSweep_A, pausing_q |-> (state_q == StFinal) && !tracking_q)
   `CPT_ASSERT_KNOWN(OwnerKnown_A, owner_o)
   `CPT_ASSERT_KNOWN(DoneKnown_A, done_o)
   `CPT_COVER(AbortMidSweep_C, err && (state_q == StWait) && !tracking_q)
   `CPT_COVER(AbortMidTrack_C, err && (state_q == StWait) && tracking_q)
   `CPT_COVER(WriteBackpressure_C, phy_wr_o.valid && !phy_wr_ready_i)
+  `CPT_COVER(Paused_C, done_o && paused_o)
+  `CPT_COVER(Resumed_C, resume)
+  `CPT_COVER(PauseAtLastPoint_C, pause_req && (state_q == StWait) && result_valid_i && last_point)
+  `CPT_COVER(AbortWhilePaused_C, err && paused_q)
 
 endmodule

@@ -481,6 +481,7 @@ package cpt_pkg;
   localparam logic [11:0] EdgeIdxProbeOffset = 12'h005;
   localparam logic [11:0] EdgeIdxBank = 12'h006;
   localparam logic [11:0] EdgeIdxGateOffset = 12'h007;
+  localparam logic [11:0] EdgeIdxControl = 12'h008;
   localparam logic [11:0] EdgeIdxStatus = 12'h00F;
   localparam logic [11:0] EdgeIdxBit0 = 12'h100;
   localparam logic [11:0] EdgeIdxLane0 = 12'h200;

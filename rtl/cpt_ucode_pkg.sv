@@ -2,7 +2,7 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'hc3ac5db3;
+  localparam logic [31:0] RomId = 32'h1e2653c3;
   localparam logic [10:0] ProtLo = 11'h000;
   localparam logic [10:0] ProtHi = 11'h0a1;
   localparam int unsigned LongestBlock = 70;
@@ -19,23 +19,23 @@ package cpt_ucode_pkg;
   localparam logic [11:0] RomDispatchJob = 12'h0a2;
   localparam logic [11:0] RomJobUnsupported = 12'h0ca;
   localparam logic [11:0] RomJobTrkCfg = 12'h0d2;
-  localparam logic [11:0] RomWlEnter = 12'h1a4;
-  localparam logic [11:0] RomWlCfg = 12'h1af;
-  localparam logic [11:0] RomWlWait = 12'h1be;
-  localparam logic [11:0] RomWlResults = 12'h1c9;
-  localparam logic [11:0] RomWlCheck = 12'h1d2;
-  localparam logic [11:0] RomWlExit = 12'h21b;
-  localparam logic [11:0] RomRtRg = 12'h244;
-  localparam logic [11:0] RomRtRe = 12'h2e5;
-  localparam logic [11:0] RomRtWe = 12'h4df;
-  localparam logic [11:0] RomJobWl = 12'h6e9;
-  localparam logic [11:0] RomJobRg = 12'h6f0;
-  localparam logic [11:0] RomJobRe = 12'h6f7;
-  localparam logic [11:0] RomJobWe = 12'h6fe;
-  localparam logic [11:0] RomJobFull = 12'h705;
-  localparam logic [11:0] RomJobApply = 12'h757;
-  localparam logic [11:0] RomJobTrack = 12'h7bc;
-  localparam logic [11:0] RomTrkEnter = 12'h7ce;
-  localparam logic [11:0] RomTrkExit = 12'h7d4;
+  localparam logic [11:0] RomWlEnter = 12'h1ba;
+  localparam logic [11:0] RomWlCfg = 12'h1c5;
+  localparam logic [11:0] RomWlWait = 12'h1d4;
+  localparam logic [11:0] RomWlResults = 12'h1e0;
+  localparam logic [11:0] RomWlCheck = 12'h1e9;
+  localparam logic [11:0] RomWlExit = 12'h232;
+  localparam logic [11:0] RomRtRg = 12'h24f;
+  localparam logic [11:0] RomRtRe = 12'h2f7;
+  localparam logic [11:0] RomRtWe = 12'h4f3;
+  localparam logic [11:0] RomJobWl = 12'h704;
+  localparam logic [11:0] RomJobRg = 12'h70b;
+  localparam logic [11:0] RomJobRe = 12'h712;
+  localparam logic [11:0] RomJobWe = 12'h719;
+  localparam logic [11:0] RomJobFull = 12'h720;
+  localparam logic [11:0] RomJobApply = 12'h772;
+  localparam logic [11:0] RomJobTrack = 12'h7d2;
+  localparam logic [11:0] RomTrkEnter = 12'h7e4;
+  localparam logic [11:0] RomTrkExit = 12'h7ea;
 
 endpackage

@@ -69,7 +69,8 @@ UNIT_REGS = {
             "lane_status": 0x028, "flags": 0x029},
     "edge": {"start_tap": 0x000, "end_tap": 0x001, "bursts": 0x002,
              "vref_index": 0x003, "lane_mask": 0x004, "probe_offset": 0x005,
-             "bank": 0x006, "gate_offset": 0x007, "status": 0x00F,
+             "bank": 0x006, "gate_offset": 0x007, "control": 0x008,
+             "status": 0x00F,
              "bit": (0x100, 40), "lane": (0x200, 5),
              "vref_lane": (0x300, 5), "vref_bit": (0x340, 40)},
 }

@@ -287,19 +287,44 @@ sweep_cfg:
     movw edge.bank, r3
     ret
 
-; Wait until the engine has paid back every owed refresh
+; Refresh payback outside a held mode. payback clears the hold and waits at
+; least once, and pay_owed waits only while refreshes are owed. Both return
+; with the hold set and r1 = EDGE_RESUME.
+payback:
+    dcmd unhold
+    waitt PAYBACK_WAIT
+
 pay_owed:
     movr r1, dce.owed
     cmpi r1, 0
-    br z, pay_done
-
-pay_wait:
-    waitt PAYBACK_WAIT
-
-pay_again:
-    jmp pay_owed
+    br nz, payback
 
 pay_done:
+    dcmd hold
+    li r1, EDGE_RESUME
+    ret
+
+; After a wait on the sweep and the refresh-owed event: r1 = 0, with the zero
+; flag set, when the sweep has ended. Otherwise the sweep is asked to stop
+; after its current point, and r1 is nonzero once it has paused. A sweep that
+; ends before it can pause drops the request, so r1 is 0 again.
+sweep_event:
+    movr r1, seq.events
+    andi r1, r1, EV_SWEEP
+    xori r1, r1, EV_SWEEP
+    br z, sweep_ended
+
+sweep_pause:
+    li r1, EDGE_PAUSE
+    movw edge.control, r1
+    waite sweep
+
+sweep_paused:
+    movr r1, edge.status
+    andi r1, r1, EDGE_PAUSED
+    ret
+
+sweep_ended:
     ret
 
 ; Store the sweep's lane results at r3 + lane and gather the found bits of
@@ -418,10 +443,10 @@ wl_wait:
     waite sweep, refowed
 
 wl_event:
-    movr r1, seq.events
-    andi r1, r1, EV_SWEEP
-    cmpi r1, 0
-    br z, wl_payback
+    call sweep_event
+
+wl_paused:
+    br nz, wl_payback
 
 wl_results:
     movr r1, edge.lane[0]
@@ -476,26 +501,17 @@ wl_notfound:
     li r1, WHY_NOTFOUND
     ret
 
-; Refresh owed: leave leveling mode, let the engine pay back, re-enter.
-; The MRS waits for the command queue if the sweep still holds it.
+; Refresh owed and the sweep paused: leave leveling mode for the payback,
+; re-enter and resume
 wl_payback:
-    movr r1, regs.param1
-    mrs mr1, r1
-    dcmd unhold
-
-wl_pay_wait:
-    waitt PAYBACK_WAIT
-
-wl_pay_check:
-    movr r1, dce.owed
-    cmpi r1, 0
-    br nz, wl_pay_wait
+    movr r2, regs.param1
+    mrs mr1, r2
+    call payback
 
 wl_reenter:
-    dcmd hold
-    movr r1, regs.param1
-    ori r1, r1, MR1_WL_ENABLE
-    mrs mr1, r1
+    ori r2, r2, MR1_WL_ENABLE
+    mrs mr1, r2
+    movw edge.control, r1
     jmp wl_wait
 
 ; ---------------------------------------------------------------------------
@@ -510,18 +526,17 @@ rt_rg:
 rg_margin:
     movr r5, regs.param13
     andi r5, r5, TAP_MASK
-    cmpi r5, 0
     br nz, rg_pay
 
 rg_margin_default:
     li r5, GATE_MARGIN
 
+; pay_owed leaves the hold set for the mode entry
 rg_pay:
     call pay_owed
 
 rg_enter:
     movw edge.gate_offset, r5
-    dcmd hold
     movr r1, regs.param3
     ori r1, r1, MR3_MPR_ENABLE
     mrs mr3, r1
@@ -531,10 +546,10 @@ rg_wait:
     waite sweep, refowed
 
 rg_event:
-    movr r1, seq.events
-    andi r1, r1, EV_SWEEP
-    cmpi r1, 0
-    br z, rg_wait
+    call sweep_event
+
+rg_paused:
+    br nz, rg_payback
 
 rg_leave:
     movr r1, regs.param3
@@ -554,7 +569,6 @@ rg_check:
 ; in [29:24]
 rg_apply0:
     andi r1, r8, 0x01
-    cmpi r1, 0
     br z, rg_apply1
 
 rg_set0:
@@ -569,7 +583,6 @@ rg_set0:
 
 rg_apply1:
     andi r1, r8, 0x02
-    cmpi r1, 0
     br z, rg_apply2
 
 rg_set1:
@@ -584,7 +597,6 @@ rg_set1:
 
 rg_apply2:
     andi r1, r8, 0x04
-    cmpi r1, 0
     br z, rg_apply3
 
 rg_set2:
@@ -599,7 +611,6 @@ rg_set2:
 
 rg_apply3:
     andi r1, r8, 0x08
-    cmpi r1, 0
     br z, rg_apply4
 
 rg_set3:
@@ -614,7 +625,6 @@ rg_set3:
 
 rg_apply4:
     andi r1, r8, 0x10
-    cmpi r1, 0
     br z, rg_commit
 
 rg_set4:
@@ -639,6 +649,18 @@ rg_notfound:
     li r1, WHY_NOTFOUND
     ret
 
+; The same payback around MPR mode
+rg_payback:
+    movr r2, regs.param3
+    mrs mr3, r2
+    call payback
+
+rg_reenter:
+    ori r2, r2, MR3_MPR_ENABLE
+    mrs mr3, r2
+    movw edge.control, r1
+    jmp rg_wait
+
 ; ---------------------------------------------------------------------------
 ; Read eye with the PHY read Vref sweep (command 3)
 
@@ -653,7 +675,6 @@ rt_re:
 re_vref_cfg:
     movr r1, regs.param11
     andi r2, r1, VREF_FIELDS
-    cmpi r2, 0
     br nz, re_save
 
 re_vref_default:
@@ -687,7 +708,6 @@ re_enter:
     movw phy.rd_vref[all], r5
     ori r1, r5, VREF_KEEP
     movw edge.vref_index, r1
-    dcmd hold
     movr r1, regs.param3
     ori r1, r1, MR3_MPR_ENABLE
     mrs mr3, r1
@@ -697,10 +717,10 @@ re_wait:
     waite sweep, refowed
 
 re_event:
-    movr r1, seq.events
-    andi r1, r1, EV_SWEEP
-    cmpi r1, 0
-    br z, re_wait
+    call sweep_event
+
+re_paused:
+    br nz, re_payback
 
 re_leave:
     movr r1, regs.param3
@@ -722,13 +742,12 @@ re_check:
 
 re_found:
     cmp r9, r8
-    br nz, re_notfound
+    br nz, rg_notfound
 
 ; Per lane in the mask: the best Vref code and every read DQ at the center
 ; of its window there. Lanes outside the mask keep their entry codes.
 re_lane0:
     andi r1, r8, 0x01
-    cmpi r1, 0
     br z, re_lane1
 
 re_set0:
@@ -747,7 +766,6 @@ re_set0:
 
 re_lane1:
     andi r1, r8, 0x02
-    cmpi r1, 0
     br z, re_lane2
 
 re_set1:
@@ -766,7 +784,6 @@ re_set1:
 
 re_lane2:
     andi r1, r8, 0x04
-    cmpi r1, 0
     br z, re_lane3
 
 re_set2:
@@ -785,7 +802,6 @@ re_set2:
 
 re_lane3:
     andi r1, r8, 0x08
-    cmpi r1, 0
     br z, re_lane4
 
 re_set3:
@@ -804,7 +820,6 @@ re_set3:
 
 re_lane4:
     andi r1, r8, 0x10
-    cmpi r1, 0
     br z, re_commit
 
 re_set4:
@@ -836,9 +851,16 @@ re_probe:
     li r1, 0
     ret
 
-re_notfound:
-    li r1, WHY_NOTFOUND
-    ret
+re_payback:
+    movr r2, regs.param3
+    mrs mr3, r2
+    call payback
+
+re_reenter:
+    ori r2, r2, MR3_MPR_ENABLE
+    mrs mr3, r2
+    movw edge.control, r1
+    jmp re_wait
 
 ; Put back the entry rd_vref codes, so that a lane outside the mask, or every
 ; lane after a failure, leaves with live equal to committed
@@ -883,7 +905,6 @@ we_setup:
     shli r2, r2, MR6_RANGE_SHIFT
     or r7, r7, r2
     andi r2, r1, VREF_FIELDS
-    cmpi r2, 0
     br nz, we_vref_cfg
 
 we_vref_default:
@@ -906,7 +927,6 @@ we_enter:
     movw edge.vref_index, r1
     ori r1, r5, VREF_KEEP
     movw edge.vref_index, r1
-    dcmd hold
     or r1, r7, r5
     ori r1, r1, MR6_TRAIN_ENABLE
     mrs mr6, r1
@@ -916,10 +936,10 @@ we_wait:
     waite sweep, refowed
 
 we_event:
-    movr r1, seq.events
-    andi r1, r1, EV_SWEEP
-    cmpi r1, 0
-    br z, we_wait
+    call sweep_event
+
+we_paused:
+    br nz, we_payback
 
 ; Leave training mode at the step's own value
 we_leave:
@@ -983,7 +1003,6 @@ we_found:
 ; Per lane in the mask: every write DQ at the center of its window
 we_lane0:
     andi r1, r8, 0x01
-    cmpi r1, 0
     br z, we_lane1
 
 we_set0:
@@ -1000,7 +1019,6 @@ we_set0:
 
 we_lane1:
     andi r1, r8, 0x02
-    cmpi r1, 0
     br z, we_lane2
 
 we_set1:
@@ -1017,7 +1035,6 @@ we_set1:
 
 we_lane2:
     andi r1, r8, 0x04
-    cmpi r1, 0
     br z, we_lane3
 
 we_set2:
@@ -1034,7 +1051,6 @@ we_set2:
 
 we_lane3:
     andi r1, r8, 0x08
-    cmpi r1, 0
     br z, we_lane4
 
 we_set3:
@@ -1051,7 +1067,6 @@ we_set3:
 
 we_lane4:
     andi r1, r8, 0x10
-    cmpi r1, 0
     br z, we_commit
 
 we_set4:
@@ -1085,6 +1100,19 @@ we_notfound:
     movw pat.mode, r0
     li r1, WHY_NOTFOUND
     ret
+
+; Leave VrefDQ training at the step's value, as at the end of a sweep, and
+; enter it again at the same value
+we_payback:
+    or r2, r7, r5
+    mrs mr6, r2
+    call payback
+
+we_reenter:
+    ori r2, r2, MR6_TRAIN_ENABLE
+    mrs mr6, r2
+    movw edge.control, r1
+    jmp we_wait
 
 ; ---------------------------------------------------------------------------
 ; Training jobs. Every training command runs a range of stages of one
@@ -1204,7 +1232,6 @@ apply_granted:
 apply_lane0:
     movr r1, regs.param11
     shri r2, r1, APPLY_VALID_SHIFT
-    cmpi r2, 0
     br z, apply_lane1
 
 apply_set0:
@@ -1217,7 +1244,6 @@ apply_set0:
 apply_lane1:
     movr r1, regs.param12
     shri r2, r1, APPLY_VALID_SHIFT
-    cmpi r2, 0
     br z, apply_lane2
 
 apply_set1:
@@ -1230,7 +1256,6 @@ apply_set1:
 apply_lane2:
     movr r1, regs.param13
     shri r2, r1, APPLY_VALID_SHIFT
-    cmpi r2, 0
     br z, apply_lane3
 
 apply_set2:
@@ -1243,7 +1268,6 @@ apply_set2:
 apply_lane3:
     movr r1, regs.param14
     shri r2, r1, APPLY_VALID_SHIFT
-    cmpi r2, 0
     br z, apply_lane4
 
 apply_set3:
@@ -1256,7 +1280,6 @@ apply_set3:
 apply_lane4:
     movr r1, regs.param15
     shri r2, r1, APPLY_VALID_SHIFT
-    cmpi r2, 0
     br z, apply_commit
 
 apply_set4:

@@ -389,14 +389,16 @@ class Rom(unittest.TestCase):
         labels = self.rom.prog.labels
         starts = [labels[name].addr for name in
                   ("rt_wl", "rt_rg", "rt_re", "rt_we", "job_open",
-                   "sweep_cfg", "pay_owed", "lane_found", "vref_found",
-                   "lane_min")]
+                   "sweep_cfg", "pay_owed", "payback", "sweep_event",
+                   "lane_found", "vref_found", "lane_min")]
         for start in starts:
             self.assertEqual(labels_at(self.rom, start).d,
                              labels_at(self.rom, start).s)
         seen = hwcheck.random_walks(machine, starts, range(50), steps=400)
         for name in ("re_set4", "we_set4", "rg_set4", "we_last", "we_notfound",
-                     "re_notfound", "rg_notfound", "wl_notfound"):
+                     "rg_notfound", "wl_notfound", "sweep_ended",
+                     "sweep_paused", "wl_reenter", "rg_reenter", "re_reenter",
+                     "we_reenter"):
             self.assertIn(labels[name].addr, seen, name)
 
     def test_every_job_reachable_from_dispatch(self):

@@ -1239,6 +1239,267 @@ module tb_cpt_patedge;
     latency = 16;
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Pause and resume at point boundaries
+  // ---------------------------------------------------------------------------
+
+  localparam int unsigned StatusBusy = 0;
+  localparam int unsigned StatusAborted = 2;
+  localparam int unsigned StatusPaused = 3;
+  localparam logic [31:0] CtrlPause = 32'h1;
+  localparam logic [31:0] CtrlResume = 32'h2;
+
+  typedef logic [31:0] sweep_results_t [MaxBits + MaxLanes];
+
+  int unsigned dones = 0;
+
+  always @(posedge clk) begin
+    if (edge_done) dones <= dones + 1;
+  end
+
+  task automatic start_sweep(sweep_mode_e mode);
+    committed = live;
+    phy_writes = 0;
+    @(posedge clk);
+    edge_start <= 1'b1;
+    edge_mode <= mode;
+    @(posedge clk);
+    edge_start <= 1'b0;
+  endtask
+
+  task automatic read_results(output sweep_results_t res);
+    for (int b = 0; b < NumBits; b++) ureg_read(SpaceEdge, EdgeIdxBit0 + 12'(b), res[b]);
+    for (int l = 0; l < NumLanes; l++) ureg_read(SpaceEdge, EdgeIdxLane0 + 12'(l), res[MaxBits + l]);
+  endtask
+
+  task automatic compare_results(input sweep_results_t exp, input string what);
+    sweep_results_t got;
+    read_results(got);
+    for (int b = 0; b < NumBits; b++) begin
+      check(got[b] == exp[b], $sformatf("%s: bit %0d got %h expected %h", what, b, got[b], exp[b]));
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      check(got[MaxBits + l] == exp[MaxBits + l], $sformatf("%s: lane %0d got %h expected %h",
+            what, l, got[MaxBits + l], exp[MaxBits + l]));
+    end
+  endtask
+
+  task automatic wait_dones(int unsigned target, int unsigned limit);
+    int unsigned n;
+    n = 0;
+    while (dones < target) begin
+      @(posedge clk);
+      n++;
+      if (n > limit) begin
+        check(1'b0, "no done pulse");
+        return;
+      end
+    end
+  endtask
+
+  // Nothing moves while a sweep is paused
+  task automatic hold_paused(int unsigned cycles);
+    int unsigned prior_results;
+    int unsigned prior_dones;
+    prior_results = results;
+    prior_dones = dones;
+    repeat (cycles) begin
+      @(posedge clk);
+      check(!owner && !phy_wr.valid && !dce_req.valid, "idle while paused");
+    end
+    check(results == prior_results, "no group while paused");
+    check(dones == prior_dones, "no done while paused");
+  endtask
+
+  // Truths with no noise, so that two sweeps over the same range agree
+  task automatic pause_truths(sweep_mode_e mode);
+    lvl_noise = 1'b0;
+    lvl_marginal = 1'b0;
+    for (int l = 0; l < MaxLanes; l++) begin
+      lvl_true[l] = $urandom_range(55, 6);
+      gate_lo[l] = (mode == SweepGate) ? $urandom_range(50, 3) : 0;
+      gate_hi[l] = 63;
+    end
+    for (int b = 0; b < MaxBits; b++) begin
+      rd_lo[b] = 0;
+      rd_hi[b] = 63;
+      rd_hole[b] = -1;
+    end
+    if (mode == SweepReadEye) random_windows(rd_lo, rd_hi);
+    if (mode == SweepWriteEye) random_windows(wr_lo, wr_hi);
+    ureg_write(SpacePat, PatIdxThreshold, (mode == SweepGate) ? 16 : 0);
+  endtask
+
+  // A sweep paused after random points and resumed each time ends with the
+  // results of an uninterrupted sweep, and takes every point exactly once
+  task automatic test_pause_resume(sweep_mode_e mode, int unsigned pauses, int unsigned gap);
+    sweep_results_t plain;
+    logic [31:0] data;
+    int unsigned groups;
+    int unsigned taken;
+    int unsigned target;
+    bit ended;
+    $display("[%0d] pause and resume, mode %0d", cycle, mode);
+    if (mode == SweepWriteEye) set_pattern(PatPrbs7);
+    pause_truths(mode);
+    sweep_range(0, 63, 8, (1 << NumLanes) - 1);
+    run_sweep(mode);
+    read_results(plain);
+
+    for (int b = 0; b < NumBits; b++) begin
+      live.rd_dq[b] = $urandom_range(63);
+      live.wr_dq[b] = $urandom_range(63);
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      live.wr_dqs[l] = $urandom_range(63);
+      live.rd_gate[l] = $urandom_range(63);
+    end
+    groups = results;
+    taken = 0;
+    ended = 1'b0;
+    target = dones + 1;
+    start_sweep(mode);
+    for (int p = 0; (p < pauses) && !ended; p++) begin
+      repeat ($urandom_range(gap, 10)) begin
+        if (dones >= target) break;
+        @(posedge clk);
+      end
+      if (dones >= target) begin
+        ended = 1'b1;
+        break;
+      end
+      ureg_write(SpaceEdge, EdgeIdxControl, CtrlPause);
+      wait_dones(target, 20_000);
+      target = dones + 1;
+      ureg_read(SpaceEdge, EdgeIdxStatus, data);
+      if (!data[StatusPaused]) begin
+        ended = 1'b1;
+        break;
+      end
+      taken++;
+      check(!data[StatusBusy], "a paused sweep reads not busy");
+      check(live == committed, "a pause restores the swept delays");
+      ureg_read(SpaceEdge, EdgeIdxControl, data);
+      check(data == 0, "pause request consumed");
+      hold_paused($urandom_range(300, 1));
+      ureg_write(SpaceEdge, EdgeIdxControl, CtrlResume);
+      #0.1;
+      check(owner, "resume takes ownership at once");
+      ureg_read(SpaceEdge, EdgeIdxStatus, data);
+      check(data[StatusBusy] && !data[StatusPaused], "resumed sweep reads busy");
+    end
+    if (!ended) wait_dones(target, 400_000);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(!data[StatusBusy] && !data[StatusPaused] && !data[StatusAborted],
+          $sformatf("status after the resumed sweep %h", data));
+    check(taken > 0, "at least one pause taken");
+    check(results - groups == 64, $sformatf("64 points, saw %0d groups", results - groups));
+    check(phy_writes == 65 + taken, $sformatf("points, restores and %0d pauses, saw %0d writes",
+          taken, phy_writes));
+    check(live == committed, "sweep restores the swept delays");
+    compare_results(plain, "paused sweep");
+    $display("[%0d] %0d pauses taken", cycle, taken);
+    if (mode == SweepWriteEye) set_pattern(PatMpr);
+  endtask
+
+  // A pause requested during the last point is dropped: the sweep ends as
+  // usual, and a later resume finds nothing to resume
+  task automatic test_pause_last_point();
+    sweep_results_t plain;
+    logic [31:0] data;
+    int unsigned target;
+    $display("[%0d] pause during the last point", cycle);
+    pause_truths(SweepLevel);
+    sweep_range(10, 14, 16, (1 << NumLanes) - 1);
+    run_sweep(SweepLevel);
+    read_results(plain);
+
+    target = dones + 1;
+    start_sweep(SweepLevel);
+    wait (phy_writes == 5);
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlPause);
+    check(dones < target, "request made before the sweep ends");
+    wait_dones(target, 20_000);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(!data[StatusPaused] && !data[StatusBusy], "last point ends the sweep");
+    ureg_read(SpaceEdge, EdgeIdxControl, data);
+    check(data == 0, "request dropped at the end");
+    check(phy_writes == 6, $sformatf("five points and one restore, saw %0d", phy_writes));
+    compare_results(plain, "pause at the last point");
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlResume);
+    hold_paused(100);
+
+    $display("[%0d] pause and resume with no sweep", cycle);
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlPause | CtrlResume);
+    hold_paused(100);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(!data[StatusPaused] && !data[StatusBusy], "idle unit ignores both requests");
+  endtask
+
+  // An error while paused aborts the sweep; a new sweep while paused starts
+  // afresh
+  task automatic test_pause_then_error();
+    logic [31:0] data;
+    int unsigned target;
+    $display("[%0d] error while paused", cycle);
+    pause_truths(SweepLevel);
+    sweep_range(0, 63, 16, (1 << NumLanes) - 1);
+    target = dones + 1;
+    start_sweep(SweepLevel);
+    repeat (500) @(posedge clk);
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlPause);
+    wait_dones(target, 20_000);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(data[StatusPaused], "paused before the error");
+    inject_err <= 1'b1;
+    @(posedge clk);
+    inject_err <= 1'b0;
+    repeat (3) @(posedge clk);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(!data[StatusPaused] && data[StatusAborted] && !data[StatusBusy],
+          $sformatf("status after an error while paused %h", data));
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlResume);
+    hold_paused(200);
+    check(live == committed, "settings unchanged by the abort");
+    test_leveling(1'b0);
+
+    $display("[%0d] new sweep while paused", cycle);
+    pause_truths(SweepReadEye);
+    sweep_range(0, 63, 8, (1 << NumLanes) - 1);
+    target = dones + 1;
+    start_sweep(SweepReadEye);
+    repeat (800) @(posedge clk);
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlPause);
+    wait_dones(target, 20_000);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(data[StatusPaused], "paused before the new sweep");
+    run_sweep(SweepReadEye);
+    check(phy_writes == 65, $sformatf("a fresh sweep of 64 points, saw %0d writes", phy_writes));
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(!data[StatusPaused] && !data[StatusAborted], "fresh sweep clears the pause");
+    check_bit_results(1'b0, 0, 63, (1 << NumLanes) - 1);
+  endtask
+
+  // Tracking passes are never paused
+  task automatic test_pause_tracking();
+    logic [31:0] data;
+    int unsigned prior;
+    int unsigned target;
+    $display("[%0d] pause request during tracking", cycle);
+    prior = results;
+    target = dones + 1;
+    committed = live;
+    @(posedge clk);
+    track_start <= 1'b1;
+    @(posedge clk);
+    track_start <= 1'b0;
+    ureg_write(SpaceEdge, EdgeIdxControl, CtrlPause);
+    wait_dones(target, 20_000);
+    ureg_read(SpaceEdge, EdgeIdxStatus, data);
+    check(!data[StatusPaused], "tracking pass not paused");
+    check(results - prior == 4, $sformatf("four probes, saw %0d", results - prior));
+  endtask
+
   task automatic test_reset_mid_sweep();
     int unsigned prior;
     $display("[%0d] reset in mid-sweep", cycle);
@@ -1333,6 +1594,13 @@ module tb_cpt_patedge;
     test_error_with_descriptor();
     test_timeout();
     test_abort();
+    test_pause_resume(SweepLevel, 12, 600);
+    test_pause_resume(SweepGate, 12, 400);
+    test_pause_resume(SweepReadEye, 12, 400);
+    test_pause_resume(SweepWriteEye, 12, 600);
+    test_pause_last_point();
+    test_pause_then_error();
+    test_pause_tracking();
     test_reset_mid_sweep();
 
     $display("tb_cpt_patedge: %0d checks, %0d errors, %0d cycles", checks, errors, cycle);
