@@ -55,11 +55,6 @@ Edge unit and pattern and compare
 Timing
 ------
 
-* The sequencer's operand bypass path (execute ALU result through the register
-  file write-through into the decode address adder of ``rrd`` and ``rwr``) has
-  about 49 logic levels and meets the 2.5 ns clock in ``make synth`` by only
-  9 ps, before layout. It must be pipelined before ``make pnr`` can be
-  expected to close.
 * ``make synth`` checks hold on an ideal clock without wires, and reset
   recovery and removal are not timed before placement.
 
@@ -71,10 +66,6 @@ Top-level tests
   takes 4 wait states, and with both resets released together the access
   started on the fourth edge takes 2. The block leaves reset on the sixth
   edge after the PHY reset is released instead of the second.
-* ``top_wl_refresh_owed`` fails: with ``T_REFI`` 400 and ``REF_OWED_LIMIT``
-  2, the PHY codes change while a leveling pulse waits for its capture, no
-  refresh reaches the DRAM for more than nine ``T_REFI`` while the block owns
-  the bus, a REFRESH error follows and the job ends halted (reason 6).
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
   ECC, gets its words overwritten (with 0) where the microcode document says
