@@ -43,6 +43,7 @@ module cpt_dce_win
   dce_win_state_e               state_d;
   dce_win_state_e               state_q;
   win_kind_e                    kind_q;
+  logic                         mstr_long_q;
   logic           [ BoundW-1:0] bound_q;
   logic                         req_q;
   logic                         own_q;
@@ -104,6 +105,7 @@ module cpt_dce_win
     if (!rst_ni) begin
       state_q <= WinStIdle;
       kind_q  <= WinNone;
+      mstr_long_q <= 1'b0;
       bound_q <= '0;
       req_q   <= 1'b0;
       own_q   <= 1'b0;
@@ -115,6 +117,10 @@ module cpt_dce_win
         WinStIdle: begin
           if (new_req && !bound_zero) begin
             kind_q  <= win_req_i.kind;
+            // The PHY-master type holds while an update request runs
+            if (win_req_i.kind != WinUpdate) begin
+              mstr_long_q <= (win_req_i.kind == WinTraining);
+            end
             bound_q <= win_req_i.bound;
             req_q   <= !any_ack;
           end
@@ -203,7 +209,7 @@ module cpt_dce_win
   end
 
   assign dfi_phymstr_req_o = req_q && (kind_q != WinUpdate);
-  assign dfi_phymstr_type_o = (kind_q == WinTraining) ? PhymstrTypeLong : PhymstrTypeShort;
+  assign dfi_phymstr_type_o = mstr_long_q ? PhymstrTypeLong : PhymstrTypeShort;
   assign dfi_phymstr_state_sel_o = 1'b0;
   assign dfi_phymstr_cs_state_o = 1'b1;
   assign dfi_phyupd_req_o = req_q && (kind_q == WinUpdate);
