@@ -2,7 +2,10 @@
 // A window request raises dfi_phymstr_req (training, tracking) or dfi_phyupd_req
 // (update) once both acks are low, and keeps it up until an ack or until the
 // grant bound, counted from the request pulse, runs out. A PHY-master grant
-// makes the block own the command port until the release.
+// makes the block own the command port until the release. A request that
+// comes while a window is granted waits, with its bound running, until that
+// window is released, because the microcode's release is queued behind its
+// commands and the next job may ask before it has gone out.
 
 `include "cpt_assert.svh"
 
@@ -44,6 +47,9 @@ module cpt_dce_win
   dce_win_state_e               state_q;
   win_kind_e                    kind_q;
   logic                         mstr_long_q;
+  logic                         next_valid_q;
+  win_kind_e                    next_kind_q;
+  logic           [ BoundW-1:0] next_bound_q;
   logic           [ BoundW-1:0] bound_q;
   logic                         req_q;
   logic                         own_q;
@@ -65,21 +71,34 @@ module cpt_dce_win
   logic                         bound_zero;
   logic                         granted;
   logic                         expire;
+  logic                         take_next;
+  logic                         next_expire;
+  logic                         next_start;
+  logic                         req_rise;
+  logic                         next_pick;
   logic                         cs_violation;
 
   assign any_ack = dfi_phymstr_ack_i || dfi_phyupd_ack_i;
   assign kind_ack = (kind_q == WinUpdate) ? dfi_phyupd_ack_i : dfi_phymstr_ack_i;
-  assign new_req = win_req_i.valid && (state_q == WinStIdle);
+  assign new_req = win_req_i.valid && (state_q == WinStIdle) && !next_valid_q;
   assign bound_zero = (win_req_i.bound == '0);
   assign granted = (state_q == WinStPending) && req_q && kind_ack && !err_i;
   assign expire = (state_q == WinStPending) && !granted && !err_i && (bound_q == BoundW'(1));
+  assign take_next = win_req_i.valid && (state_q == WinStGranted) && !next_valid_q && !err_i;
+  assign next_expire = next_valid_q && !err_i && (next_bound_q == BoundW'(1));
+  assign next_start = next_valid_q && !next_expire && !err_i && (state_q == WinStGranted) &&
+                      release_i;
+  assign next_pick = next_valid_q && (state_q == WinStIdle) && !next_expire && !err_i;
+  assign req_rise = !req_q && !any_ack &&
+                    ((new_req && !bound_zero) || next_pick ||
+                     ((state_q == WinStPending) && !err_i && !expire));
 
   // Request state
   always_comb begin
     state_d = state_q;
     case (state_q)
       WinStIdle: begin
-        if (new_req && !bound_zero) begin
+        if ((new_req && !bound_zero) || next_pick) begin
           state_d = WinStPending;
         end
       end
@@ -91,12 +110,33 @@ module cpt_dce_win
         end
       end
       WinStGranted: begin
-        if (release_i) begin
+        if (next_start) begin
+          state_d = WinStPending;
+        end else if (release_i) begin
           state_d = WinStIdle;
         end
       end
       default: state_d = WinStIdle;
     endcase
+  end
+
+  // Request that waits for the granted window to end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_valid_q <= 1'b0;
+      next_kind_q <= WinNone;
+      next_bound_q <= '0;
+    end else begin
+      if (take_next && (win_req_i.bound > BoundW'(1))) begin
+        next_valid_q <= 1'b1;
+        next_kind_q <= win_req_i.kind;
+        next_bound_q <= win_req_i.bound - 1'b1;
+      end else if (err_i || next_expire || next_start || next_pick) begin
+        next_valid_q <= 1'b0;
+      end else if (next_valid_q) begin
+        next_bound_q <= next_bound_q - 1'b1;
+      end
+    end
   end
 
   // An ack is looked at only while the request is up, so an ack in the cycle
@@ -113,14 +153,24 @@ module cpt_dce_win
     end else begin
       state_q <= state_d;
       grant_q <= granted;
+
+      // The PHY-master type changes only as its request rises
+      if (req_rise && next_pick && (next_kind_q != WinUpdate)) begin
+        mstr_long_q <= (next_kind_q == WinTraining);
+      end else if (req_rise && (state_q == WinStIdle) && !next_pick &&
+                   (win_req_i.kind != WinUpdate)) begin
+        mstr_long_q <= (win_req_i.kind == WinTraining);
+      end else if (req_rise && (state_q == WinStPending) && (kind_q != WinUpdate)) begin
+        mstr_long_q <= (kind_q == WinTraining);
+      end
       case (state_q)
         WinStIdle: begin
-          if (new_req && !bound_zero) begin
+          if (next_pick) begin
+            kind_q  <= next_kind_q;
+            bound_q <= next_bound_q - 1'b1;
+            req_q   <= !any_ack;
+          end else if (new_req && !bound_zero) begin
             kind_q  <= win_req_i.kind;
-            // The PHY-master type holds while an update request runs
-            if (win_req_i.kind != WinUpdate) begin
-              mstr_long_q <= (win_req_i.kind == WinTraining);
-            end
             bound_q <= win_req_i.bound;
             req_q   <= !any_ack;
           end
@@ -140,6 +190,10 @@ module cpt_dce_win
             req_q <= 1'b0;
             own_q <= 1'b0;
           end
+          if (next_start) begin
+            kind_q  <= next_kind_q;
+            bound_q <= next_bound_q - 1'b1;
+          end
         end
         default: begin
           req_q <= 1'b0;
@@ -158,15 +212,19 @@ module cpt_dce_win
       skip_kind_q <= WinNone;
       req_err_q <= 1'b0;
     end else begin
-      done_q <= granted || expire || (new_req && bound_zero);
+      done_q <= granted || expire || next_expire || (new_req && bound_zero) ||
+                (take_next && (win_req_i.bound <= BoundW'(1)));
       done_granted_q <= granted;
-      skip_q <= expire || (new_req && bound_zero);
+      skip_q <= expire || next_expire || (new_req && bound_zero) ||
+                (take_next && (win_req_i.bound <= BoundW'(1)));
       if (expire) begin
         skip_kind_q <= kind_q;
-      end else if (new_req && bound_zero) begin
+      end else if (next_expire) begin
+        skip_kind_q <= next_kind_q;
+      end else if (win_req_i.valid) begin
         skip_kind_q <= win_req_i.kind;
       end
-      req_err_q <= win_req_i.valid && (state_q != WinStIdle);
+      req_err_q <= win_req_i.valid && !new_req && !take_next;
     end
   end
 
@@ -219,7 +277,7 @@ module cpt_dce_win
   assign granted_o = (state_q == WinStGranted);
   assign grant_o = grant_q;
   assign win_kind_o = (state_q == WinStGranted) ? kind_q : WinNone;
-  assign win_idle_o = (state_q == WinStIdle);
+  assign win_idle_o = (state_q == WinStIdle) && !next_valid_q;
   assign win_done_o = '{valid: done_q, granted: done_granted_q};
   assign dfi_err_o = dfi_err_q;
   assign req_err_o = req_err_q;
@@ -243,5 +301,9 @@ module cpt_dce_win
   `CPT_ASSERT_KNOWN(ReqKnown, {dfi_phymstr_req_o, dfi_phyupd_req_o, own_q})
   `CPT_COVER(GrantAtBound, granted && (bound_q == BoundW'(1)))
   `CPT_COVER(Expired, expire)
+  `CPT_COVER(RequestWaitsForRelease, next_start)
+  `CPT_COVER(RequestExpiresWhileGranted, next_expire)
+  `CPT_ASSERT(TypeStableWhileLow, !dfi_phymstr_req_o && !$rose(dfi_phymstr_req_o) |=>
+              $stable(dfi_phymstr_type_o) || dfi_phymstr_req_o)
 
 endmodule
