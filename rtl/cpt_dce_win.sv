@@ -127,10 +127,10 @@ module cpt_dce_win
       next_kind_q <= WinNone;
       next_bound_q <= '0;
     end else begin
-      if (take_next && (win_req_i.bound > BoundW'(1))) begin
+      if (take_next && !bound_zero) begin
         next_valid_q <= 1'b1;
         next_kind_q <= win_req_i.kind;
-        next_bound_q <= win_req_i.bound - 1'b1;
+        next_bound_q <= win_req_i.bound;
       end else if (err_i || next_expire || next_start || next_pick) begin
         next_valid_q <= 1'b0;
       end else if (next_valid_q) begin
@@ -212,11 +212,9 @@ module cpt_dce_win
       skip_kind_q <= WinNone;
       req_err_q <= 1'b0;
     end else begin
-      done_q <= granted || expire || next_expire || (new_req && bound_zero) ||
-                (take_next && (win_req_i.bound <= BoundW'(1)));
+      done_q <= granted || expire || next_expire || ((new_req || take_next) && bound_zero);
       done_granted_q <= granted;
-      skip_q <= expire || next_expire || (new_req && bound_zero) ||
-                (take_next && (win_req_i.bound <= BoundW'(1)));
+      skip_q <= expire || next_expire || ((new_req || take_next) && bound_zero);
       if (expire) begin
         skip_kind_q <= kind_q;
       end else if (next_expire) begin

@@ -94,7 +94,7 @@ module cpt_dce_win_fv
       hold_due_q <= 1'b0;
       request_q <= 1'b0;
     end else begin
-      request_q <= win_req_i.valid && win_idle;
+      request_q <= win_req_i.valid && (win_idle || (granted && !u_dut.next_valid_q && !err_i));
       phymstr_req_q <= phymstr_req;
       phymstr_ack_q <= dfi_phymstr_ack_i;
       phyupd_req_q <= phyupd_req;
@@ -143,7 +143,8 @@ module cpt_dce_win_fv
   logic [BoundW-1:0]     bound_q;
   logic                  accept;
 
-  assign accept = win_req_i.valid && win_idle && win_req_i.bound != '0;
+  assign accept = win_req_i.valid && win_req_i.bound != '0 &&
+                  (win_idle || (granted && !u_dut.next_valid_q && !err_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -194,7 +195,14 @@ module cpt_dce_win_fv
 
       // Invariants for the induction
       if (waiting_q) begin
-        assert (u_dut.state_q == WinStPending || u_dut.done_q);
+        assert (u_dut.state_q == WinStPending || u_dut.done_q || u_dut.next_valid_q);
+      end
+      if (u_dut.next_valid_q) begin
+        assert (waiting_q);
+        assert (u_dut.state_q != WinStPending);
+        assert ({1'b0, u_dut.next_bound_q} + age_q == {1'b0, bound_q} + 1'b1);
+        assert (u_dut.next_bound_q != '0);
+        assert (u_dut.next_kind_q != WinNone);
       end
       if (u_dut.state_q == WinStPending) begin
         assert (waiting_q);
@@ -213,6 +221,7 @@ module cpt_dce_win_fv
   always_comb begin
     if (rst_ni && !init_q) begin
       cover (own && win_kind == WinTraining);
+      cover (u_dut.next_valid_q && release_i);
       cover (win_done.valid && win_done.granted && phyupd_req);
       cover (win_done.valid && !win_done.granted && waiting_q && age_q > 3);
       cover (u_dut.state_q == WinStPending && !phymstr_req && !phyupd_req);
