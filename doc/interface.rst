@@ -80,9 +80,10 @@ synchronized: the PHY settings leave reset on the second rising edge of
 them, on the sixth.
 
 ``rst_ni`` resets everything except the PHY settings. Its assertion is
-synchronized: two cycles after ``rst_ni`` falls the settings are isolated and
-the live settings are restored from the committed ones, and one cycle later the
-rest of the block enters reset. Its release is also synchronized and the block
+synchronized. From the second rising edge of ``clk_i`` after ``rst_ni`` falls
+the settings are isolated (no write, commit or restore of the block reaches
+them), on the third edge the live settings take the committed values, and on
+the fourth the rest of the block enters reset. Its release is also synchronized and the block
 leaves reset on the fourth rising edge after the release. While the block is in
 reset, ``pready_o`` is low, ``dfi_phymstr_req_o`` and ``dfi_phyupd_req_o`` are low,
 ``dfi_phy_cmd_o`` equals ``dfi_mc_cmd_i``, ``irq_o`` is low and no capture is
@@ -232,7 +233,10 @@ Update    ``dfi_phyupd_req_o`` with type 0                            Setting wr
 A request rises when the microcode executes ``WREQ`` and stays high until the
 acknowledge is seen or until the request's grant bound expires. The bound is
 counted in cycles from the ``WREQ``, so the request is high for at most that
-many cycles, and a bound of 0 gives up without raising the request. At the bound the request
+many cycles, and a bound of 0 gives up without raising the request. A
+``WREQ`` made while a granted window's release is queued waits for that window
+to end, and its bound is counted from the end of the window. A ``WREQ`` made
+while a window is granted with no release queued is a WINDOW error. At the bound the request
 falls, the attempt is counted as skipped (tracking attempts also count in
 ``TRACK_SKIP_COUNT``), and an acknowledge in the very cycle the request falls
 is ignored. An acknowledge in the last cycle before the bound is a grant. No

@@ -80,6 +80,7 @@ module cpt_dce
   logic                      pop;
   dce_req_t                  head;
   logic                      release_queued_q;
+  logic                      release_coming_q;
   logic                      win_err_q;
 
   // Issue, banks, timing, refresh
@@ -109,6 +110,7 @@ module cpt_dce
       .win_done_o             (win_done_o),
       .err_i                  (err_i.valid),
       .release_i              (release_win),
+      .release_pending_i      (release_coming_q),
       .dfi_phymstr_req_o      (dfi_phymstr_req_o),
       .dfi_phymstr_ack_i      (dfi_phymstr_ack_i),
       .dfi_phymstr_type_o     (dfi_phymstr_type_o),
@@ -162,8 +164,16 @@ module cpt_dce
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       release_queued_q <= 1'b0;
+      release_coming_q <= 1'b0;
       win_err_q <= 1'b0;
     end else begin
+      // From the release's push until the window ends
+      if (err_i.valid || release_win) begin
+        release_coming_q <= 1'b0;
+      end else if (push && (req.op == DceRelease)) begin
+        release_coming_q <= 1'b1;
+      end
+
       if (err_i.valid || (pop && (head.op == DceRelease))) begin
         release_queued_q <= 1'b0;
       end else if (push && (req.op == DceRelease)) begin

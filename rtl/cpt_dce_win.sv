@@ -3,9 +3,9 @@
 // (update) once both acks are low, and keeps it up until an ack or until the
 // grant bound, counted from the request pulse, runs out. A PHY-master grant
 // makes the block own the command port until the release. A request that
-// comes while a window is granted waits, with its bound running, until that
-// window is released, because the microcode's release is queued behind its
-// commands and the next job may ask before it has gone out.
+// comes while a granted window's release is queued waits for that release and
+// only then starts its bound, because the release goes out behind the queued
+// commands and the next job may ask before it has.
 
 `include "cpt_assert.svh"
 
@@ -19,6 +19,7 @@ module cpt_dce_win
     output win_done_t win_done_o,
     input  logic      err_i,
     input  logic      release_i,
+    input  logic      release_pending_i,
 
     output logic                     dfi_phymstr_req_o,
     input  logic                     dfi_phymstr_ack_i,
@@ -72,7 +73,6 @@ module cpt_dce_win
   logic                         granted;
   logic                         expire;
   logic                         take_next;
-  logic                         next_expire;
   logic                         next_start;
   logic                         req_rise;
   logic                         next_pick;
@@ -84,11 +84,10 @@ module cpt_dce_win
   assign bound_zero = (win_req_i.bound == '0);
   assign granted = (state_q == WinStPending) && req_q && kind_ack && !err_i;
   assign expire = (state_q == WinStPending) && !granted && !err_i && (bound_q == BoundW'(1));
-  assign take_next = win_req_i.valid && (state_q == WinStGranted) && !next_valid_q && !err_i;
-  assign next_expire = next_valid_q && !err_i && (next_bound_q == BoundW'(1));
-  assign next_start = next_valid_q && !next_expire && !err_i && (state_q == WinStGranted) &&
-                      release_i;
-  assign next_pick = next_valid_q && (state_q == WinStIdle) && !next_expire && !err_i;
+  assign take_next = win_req_i.valid && (state_q == WinStGranted) && !next_valid_q && !err_i &&
+                     release_pending_i;
+  assign next_start = next_valid_q && !err_i && (state_q == WinStGranted) && release_i;
+  assign next_pick = next_valid_q && (state_q == WinStIdle) && !err_i;
   assign req_rise = !req_q && !any_ack &&
                     ((new_req && !bound_zero) || next_pick ||
                      ((state_q == WinStPending) && !err_i && !expire));
@@ -131,10 +130,8 @@ module cpt_dce_win
         next_valid_q <= 1'b1;
         next_kind_q <= win_req_i.kind;
         next_bound_q <= win_req_i.bound;
-      end else if (err_i || next_expire || next_start || next_pick) begin
+      end else if (err_i || next_start || next_pick) begin
         next_valid_q <= 1'b0;
-      end else if (next_valid_q) begin
-        next_bound_q <= next_bound_q - 1'b1;
       end
     end
   end
@@ -167,7 +164,7 @@ module cpt_dce_win
         WinStIdle: begin
           if (next_pick) begin
             kind_q  <= next_kind_q;
-            bound_q <= next_bound_q - 1'b1;
+            bound_q <= next_bound_q;
             req_q   <= !any_ack;
           end else if (new_req && !bound_zero) begin
             kind_q  <= win_req_i.kind;
@@ -192,7 +189,7 @@ module cpt_dce_win
           end
           if (next_start) begin
             kind_q  <= next_kind_q;
-            bound_q <= next_bound_q - 1'b1;
+            bound_q <= next_bound_q;
           end
         end
         default: begin
@@ -212,13 +209,11 @@ module cpt_dce_win
       skip_kind_q <= WinNone;
       req_err_q <= 1'b0;
     end else begin
-      done_q <= granted || expire || next_expire || ((new_req || take_next) && bound_zero);
+      done_q <= granted || expire || ((new_req || take_next) && bound_zero);
       done_granted_q <= granted;
-      skip_q <= expire || next_expire || ((new_req || take_next) && bound_zero);
+      skip_q <= expire || ((new_req || take_next) && bound_zero);
       if (expire) begin
         skip_kind_q <= kind_q;
-      end else if (next_expire) begin
-        skip_kind_q <= next_kind_q;
       end else if (win_req_i.valid) begin
         skip_kind_q <= win_req_i.kind;
       end
@@ -300,7 +295,6 @@ module cpt_dce_win
   `CPT_COVER(GrantAtBound, granted && (bound_q == BoundW'(1)))
   `CPT_COVER(Expired, expire)
   `CPT_COVER(RequestWaitsForRelease, next_start)
-  `CPT_COVER(RequestExpiresWhileGranted, next_expire)
   `CPT_ASSERT(TypeStableWhileLow, !dfi_phymstr_req_o && !$rose(dfi_phymstr_req_o) |=>
               $stable(dfi_phymstr_type_o) || dfi_phymstr_req_o)
 

@@ -2,8 +2,9 @@
 // The PHY reset is asserted asynchronously and released through a synchronizer.
 // The block reset is asserted and released synchronously: its request passes a
 // synchronizer clocked on the PHY domain, the context guard isolates the PHY
-// settings one cycle before the block logic enters reset, and power-on (PHY
-// reset) still resets everything at once.
+// settings as soon as the request arrives and restores them on the next edge,
+// and the block logic enters reset one cycle after that. Power-on (PHY reset)
+// still resets everything at once.
 
 module cpt_rst_ctrl (
   input  logic clk_i,
@@ -15,7 +16,7 @@ module cpt_rst_ctrl (
 );
 
   logic blk_req_n;
-  logic iso_q;
+  logic blk_req_n_q;
   logic blk_rst_n_q;
 
   cpt_rst_sync u_phy_sync (
@@ -32,18 +33,19 @@ module cpt_rst_ctrl (
     .q_o    (blk_req_n)
   );
 
-  // Isolation leads the block reset by one cycle on assertion
+  // The block reset trails the isolation by two cycles on assertion, so the
+  // guard's restore lands one cycle before any block flop is cleared
   always_ff @(posedge clk_i or negedge phy_rst_no) begin
     if (!phy_rst_no) begin
-      iso_q <= 1'b1;
+      blk_req_n_q <= 1'b0;
       blk_rst_n_q <= 1'b0;
     end else begin
-      iso_q <= !blk_req_n;
-      blk_rst_n_q <= !iso_q;
+      blk_req_n_q <= blk_req_n;
+      blk_rst_n_q <= blk_req_n_q;
     end
   end
 
-  assign blk_iso_o = iso_q;
+  assign blk_iso_o = !blk_req_n;
   assign blk_rst_no = blk_rst_n_q;
 
 endmodule

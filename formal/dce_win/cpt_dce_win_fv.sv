@@ -9,6 +9,7 @@ module cpt_dce_win_fv
   input win_req_t                 win_req_i,
   input logic                     err_i,
   input logic                     release_i,
+  input logic                     release_pending_i,
   input logic                     dfi_phymstr_ack_i,
   input logic                     dfi_phyupd_ack_i,
   input dfi_cmd_t [NumPhases-1:0] mc_cmd_i
@@ -40,6 +41,7 @@ module cpt_dce_win_fv
     .win_done_o             (win_done),
     .err_i                  (err_i),
     .release_i              (release_i),
+    .release_pending_i      (release_pending_i),
     .dfi_phymstr_req_o      (phymstr_req),
     .dfi_phymstr_ack_i      (dfi_phymstr_ack_i),
     .dfi_phymstr_type_o     (phymstr_type),
@@ -94,7 +96,8 @@ module cpt_dce_win_fv
       hold_due_q <= 1'b0;
       request_q <= 1'b0;
     end else begin
-      request_q <= win_req_i.valid && (win_idle || (granted && !u_dut.next_valid_q && !err_i));
+      request_q <= win_req_i.valid && (win_idle || (granted && !u_dut.next_valid_q && !err_i &&
+                                                    release_pending_i));
       phymstr_req_q <= phymstr_req;
       phymstr_ack_q <= dfi_phymstr_ack_i;
       phyupd_req_q <= phyupd_req;
@@ -144,7 +147,7 @@ module cpt_dce_win_fv
   logic                  accept;
 
   assign accept = win_req_i.valid && win_req_i.bound != '0 &&
-                  (win_idle || (granted && !u_dut.next_valid_q && !err_i));
+                  (win_idle || (granted && !u_dut.next_valid_q && !err_i && release_pending_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -158,7 +161,7 @@ module cpt_dce_win_fv
     end else if (waiting_q && (win_done.valid || err_i)) begin
       waiting_q <= 1'b0;
       age_q <= '0;
-    end else if (waiting_q) begin
+    end else if (waiting_q && !u_dut.next_valid_q) begin
       age_q <= age_q + 1'b1;
     end
   end
