@@ -7,9 +7,6 @@ that is known, with its reason.
 Features not built yet
 ----------------------
 
-* Read gate, read eye, write eye, two-dimensional Vref and tracking jobs are
-  not yet exercised at the top level, and the training and drift targets are
-  not yet measured.
 * Layout is not yet run.
 
 Control-flow checking
@@ -58,24 +55,57 @@ Timing
 * ``make synth`` checks hold on an ideal clock without wires, and reset
   recovery and removal are not timed before placement.
 
+Training and tracking
+---------------------
+
+* ``top_train_full``, ``top_train_full_ecc_off`` and ``top_train_write_eye``
+  fail: the write eye writes all 16 bursts of a point to column 0 of
+  ``TRAIN_ROW`` and reads that column back 16 times. A DRAM returns the last
+  burst to every read, so no lane finds a write window and the job ends with
+  reason 2. With one burst per point it trains, which is why the drift test
+  and ``top_train_write_eye_corner`` run with one burst.
+* ``top_track_drift`` misses both drift targets at capture latency 24 and
+  ``SETTLE`` 8: every tracking window lasts 204 or 205 cycles against 200, and
+  a read DQ code trails the truth by 3 taps right after a drift step against
+  2. The read DQ probe offset is taken from the smallest window over all
+  lanes, so a lane with a wider eye trails by two taps before its probes fail.
+* At the reset values of ``TRACK_INTERVAL`` (40,000) and
+  ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
+  40,000 cycles. The drift test programs an interval of 10,000.
+* Because the drift test trains with one burst per point, its sweeps are
+  shorter than ``T_REFI``, and refresh in the held modes is checked only in
+  the failing 16-burst runs.
+
 Top-level tests
 ---------------
 
-* ``top_reset_each`` fails: after ``phy_rst_ni`` is released, the first APB
-  access (started on the second rising edge, as the Resets section allows)
-  takes 4 wait states, and with both resets released together the access
-  started on the fourth edge takes 2. The block leaves reset on the sixth
-  edge after the PHY reset is released instead of the second.
+* ``top_reset_each`` (and its copies in the other builds) fails: when
+  ``rst_ni`` falls inside a training or tracking window, the codes at the PHY
+  still differ from the committed ones on the third rising edge, and
+  ``dfi_phymstr_req_o`` is still high on the fourth. The codes are restored
+  and the request falls in the same cycle, after the fourth edge, where the
+  Resets section has the restore after the second edge and the block in
+  reset after the third, one cycle apart. Outside a window the block reset
+  passes, and ``top_reset_phy`` and ``top_reset_both`` pass.
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
   ECC, gets its words overwritten (with 0) where the microcode document says
   they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
   with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
-* ``top_dfi_violation`` fails: after the controller drives a command inside a
-  leveling window, DFI_ERR and ``ERR_COUNT[10]`` are raised, but 4,000 cycles
-  later the window is still held, MR1 still has the leveling bit and the job
-  still reads running.
+* ``top_meet_track_during_job`` fails in most seeds: with tracking enabled, a
+  tracking tick that falls during a leveling job is taken at the idle wait
+  right after the job, while the job's window is still being released. The
+  ``WREQ`` of the tracking job then raises a WINDOW error (class 8, PC of the
+  ``WREQ`` in ``job_track``), and the tick is lost. Where the release has
+  already ended at that idle wait, the tracking request follows at once and
+  the test passes.
+* ``top_abort_restore`` fails with seeds 5 to 7, so its lines in the builds
+  without the overlay or the ECC lane are known issues. The PHY model reports
+  a code change while a burst waits for its capture, which is the restore
+  after a detected error that the PHY training port section allows. The
+  model does not yet exempt that restore.
 * The top-level testbench compiles under Verilator, where ``apb_map``,
-  ``wl_basic``, ``patch_wl_mid`` and ``patch_reject`` pass. ``reset_each``
-  also reports an APB stability assertion there that the simulator does not
-  report.
+  ``wl_basic``, ``patch_wl_mid``, ``patch_reject``, the reset tests with
+  ``+RESET_KIND=phy`` and ``both``, ``dfi_violation``, the ``meet_`` tests and
+  ``irq_causes`` pass. ``reset_each`` and ``meet_track_during_job`` stop there
+  at the first error of the cases above.

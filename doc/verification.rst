@@ -315,3 +315,250 @@ address lands on the header of a block of the same entry class. The testbench
 also builds and gives the same table under Verilator with ``--binary --timing
 --assert``, with a warning for each forced register that it is driven from two
 processes.
+
+Training and drift targets
+--------------------------
+
+The training and tracking tests (``dv/tests/test_train.svh``) run ``cpt_top``
+against the PHY and rank models with controller traffic. The PHY model draws
+its truth from the seed: a leveling tap per lane, a gate window of eight taps
+per lane, and per bit a read eye and a write eye. The read eye has a half width
+of 10 taps at the lane's best read Vref and loses one tap for every 2 codes
+away from it. The write eye has a half width of 9 taps at the DRAM's best
+VrefDQ and loses one tap for every 3 values away. The tap on an eye's edge
+passes each burst with a probability of one half, so we accept a trained delay
+or an eye edge one tap off the truth (the center also rounds down). An eye
+that runs past tap 0 or the last tap must be flagged, and its code must sit at
+the center of the clipped bounds. A read Vref or VrefDQ choice passes when its
+eye is at most one tap narrower than that of the best step of the sweep. Under
+drift the limit is the specification's two taps.
+
+The figures below come from the tests of ``make test`` with the seed of the
+test list. Every full-training run uses the reset timing registers (``T_REFI``
+3,120, ``T_RFC`` 140), 64-tap sweeps and 16 Vref steps.
+
+============================  ============================  ===================  ========================
+Target                        Test                          Measured             Result
+============================  ============================  ===================  ========================
+Full training of five lanes   ``top_train_full`` (16        201,955 cycles from  Within the budget, but
+below 2,000,000 cycles        bursts, capture latency 24,   the ``CMD`` write    the job fails at the
+                              ``SETTLE`` 8)                 to the interrupt     write eye
+Same, four lanes              ``top_train_full_ecc_off``    201,876 cycles       Same as above
+Same, one burst per point     ``top_train_full_one_burst``  96,236 cycles        Every result within
+                                                                                 tolerance
+Trained centers within two    ``top_track_drift``           3 taps (read DQ of   Missed
+taps under drift                                            bit 19)
+Tracking window below 200     ``top_track_drift``           205 cycles           Missed
+cycles at latency 24 and
+``SETTLE`` 8
+============================  ============================  ===================  ========================
+
+The full training with 16 bursts per point fails because the write eye writes
+all 16 bursts of a point to column 0 of ``TRAIN_ROW`` and then reads that
+column 16 times. The rank model keeps one burst per column, as a DRAM does, so
+15 of the 16 compares fail at every tap and the job ends with reason 2. The
+cycle count therefore lacks the repeat pass of the write eye and its
+centering, about 6,500 cycles. With one burst per point every stage trains to
+the truth, including the corner case of ``top_train_write_eye_corner``.
+
+In ``top_train_full`` the held modes lasted past ``T_REFI`` (write leveling
+5,490 cycles, MPR 4,386, VrefDQ training 6,509), the block issued 65
+refreshes, no refresh came in a held mode and the longest gap between
+refreshes while the block owned the bus was 7,003 cycles against nine
+``T_REFI`` (28,080). The controller model checked its first command after
+every release against the block's last REF, PRE, MRS, WR and RD.
+
+The drift test trains with one burst per point because of the write-eye
+failure, then programs ``TRACK_INTERVAL`` 10,000 and leaves the other tracking
+registers at their reset values. Every lane's read DQS timing then drifts by one
+tap per 40,000 cycles (even lanes up, odd lanes down) for 480,000 cycles. We
+compare the codes with the truth in every cycle outside a window, and again
+after each window. Probe codes inside a window are not compared. With seed 3
+a read DQ code trailed its truth by 3 taps right after a drift step, in both
+samplings. The read DQ probe offset comes from the smallest read window over
+all lanes, so a lane with a wider eye trails by two taps before its probes
+fail, and the next step of the truth comes before the move. Every tracking
+window lasted 204 or 205 cycles. A run at the reset ``TRACK_INTERVAL`` of
+40,000 (seed 2, outside the test list) ended 11 taps behind, because with a
+hysteresis of 2 tracking cannot move one tap per interval.
+
+The other tests of the group check the following cases.
+
+===============================  ===================================================================
+Test                             Case and figures
+===============================  ===================================================================
+``top_train_jobs``,              Commands 1, 2 and 3 one at a time, each result against the truth.
+``top_train_jobs_corner``        In the corner run lane 0's read eyes and gate open at tap 0 and the
+                                 last lane's read eyes at the last tap, and 16 flagged windows were
+                                 centered from their clipped bounds.
+``top_train_write_eye``,         Commands 1 to 4. The 16-burst run fails as above. The corner run
+``top_train_write_eye_corner``   uses one burst per point and checks the flagged write eyes.
+``top_track_grant_withheld``,    The controller withholds every tracking grant, or raises it in the
+``top_track_grant_at_bound``     cycle the request falls. 10 requests in 40,000 cycles, all skipped
+                                 and counted in ``TRACK_SKIP_COUNT``, no code change, and the
+                                 controller's longest refresh gap was 3,138 and 3,180 cycles
+                                 (``T_REFI`` 3,120). Grants then resume without further skips.
+``top_refresh_hold_overrun``     ``T_REFI`` 200, ``REF_OWED_LIMIT`` 15 and ``RETRY_LIMIT`` 0 during
+                                 the read gate. The ninth owed refresh raised one REFRESH error, MR3
+                                 was restored and the job ended failed with reason 4. The longest
+                                 gap was 1,842 cycles (nine ``T_REFI`` is 1,800) and the block paid
+                                 26 refreshes before it released. The job then passes at ``T_REFI``
+                                 3,120.
+``top_update_apply``,            Three rounds of command 7 with random lane enables. Enabled lanes
+``top_update_apply_ecc_off``     took their codes, others and every per-bit code kept theirs, and
+                                 lane codes changed only inside the update windows (at most 90
+                                 cycles).
+===============================  ===================================================================
+
+In ``top_refresh_hold_overrun`` the PHY model accepts one code change while
+MPR reads wait for their captures, because the restore after the error may
+land there. The model cannot tell that restore from a setting write that
+breaks the capture interlock.
+
+Each of these tests takes 1 to 11 seconds of wall time with the simulator, the
+drift test being the longest.
+
+Resets and meeting requests
+---------------------------
+
+``reset_each`` takes the block into four situations and applies each reset
+alone in every one of them: controller traffic with the block idle, a
+leveling sweep inside its training window, a tracking probe inside its
+tracking window, and a patch load stopped halfway through the image. Each
+reset is asserted and released between clock edges at a random point of the
+cycle and held for 30 to 40 cycles. A last case applies both resets together
+inside a training window. ``+RESET_KIND=block``, ``phy`` or ``both`` runs one
+kind only, and ``top_reset_phy`` and ``top_reset_both`` are those runs.
+
+While a reset is asserted the test checks the outputs that the Resets section
+names (``pready_o``, both requests and ``irq_o`` low, commands passed through)
+and the codes at the PHY. Under ``rst_ni`` the codes must equal the committed
+ones from the third edge on, which inside a window means the restore of the
+trial codes. Under ``phy_rst_ni`` they must be 0 at once. In the middle of the
+reset the test forces a capture and both acknowledges for two cycles, and
+afterwards no capture error and no window may appear. The first APB access
+starts on the fourth edge after a block reset is released and on the sixth
+after a PHY reset, and must finish without wait states. Half the cases start
+with a write and half with a read. The test then reads a set of registers
+back at their reset values, programs the block again and runs command 6. The
+patch case loads, verifies and swaps the whole patch after the reset.
+
+A reset inside a window returns the bus with the DRAM in a training mode. The
+test stands in for the controller's reinitialization by setting the rank
+model's mode registers back, and the PHY model drops the captures that were
+outstanding at the reset. Controller commands are counted from the
+assertion to 300 cycles after the release, because the controller can sit out
+its own tRFC across a reset.
+
+The ``meet_`` tests cover the table of the Where requests meet section. The
+writes that must meet a microcode read walk one cycle at a time across it, in
+a fresh run per step, because the cycle of the read cannot be seen at the
+ports.
+
+==========================  ===================================================================
+Test                        Stimulus and check
+==========================  ===================================================================
+``meet_param_read``         ``PARAM11`` rewritten 2 to 120 cycles after ``CMD`` = 7. Lane 0 takes
+                            exactly the old or the new word, and the sweep splits at one cycle.
+``meet_cmd_read``           ``CMD`` = 0x99 written 2 to 40 cycles after ``CMD`` = 6. The
+                            unsupported command always runs last, command 6 runs only when the
+                            second write came after the read, and the sweep splits at one cycle.
+``meet_result_drain``       A lane's leveling word polled back to back during three leveling
+                            jobs against new ground truth. Every read is the word before the
+                            job or the job's own, never the old one after the new one.
+``meet_cmd_during_job``     ``CMD`` = 6 written in the middle of leveling. Leveling ends as done
+                            with correct results, and command 6 ends after it.
+``meet_track_during_job``   Tracking ticks every 4,000 cycles during leveling. No tracking
+                            request inside the job, and one within 400 cycles of its release.
+``meet_abort_idle``         ``CTRL.ABORT`` with no job. Failed job 0 with reason 5, one ABORT
+                            error logged, no checker or fallback cause, command 6 runs after.
+``meet_abort_swap``         ``CTRL.ABORT`` walked across the swap of a verified patch. The swap
+                            completes and the abort is reported as above in every step.
+``meet_irq_clear``          W1C of JOB_DONE walked across the cycle in which command 6 sets it.
+                            The run with no dip of ``irq_o`` must lie between the one-cycle dip
+                            and the first run that ends clear.
+``dfi_violation``           A controller command inside the leveling window. DFI_ERR and
+                            ``ERR_COUNT[10]`` are raised, the window is released and the retry
+                            ends as done with correct results. ``+VIOLATE_EVERY`` repeats the
+                            violation until the job fails with reason 4, and ``+VIOLATE_HALT``
+                            halts on the second error after the release.
+==========================  ===================================================================
+
+Note that only ``meet_irq_clear`` pins the meeting cycle itself, through the
+length of the dip of ``irq_o``. The other sweeps show that a read returns one
+complete value and that there is a single boundary, but not on which side of
+the boundary the cycle of the read lies.
+
+Every interrupt cause is raised at the top level in ``irq_causes``, which then
+checks that ``irq_o`` follows ``IRQ_ENABLE`` for it and that a write of 1
+clears it, except PATCH_FALLBACK.
+
+===  ==================  ======================================================================
+Bit  Cause               How ``irq_causes`` raises it, and other tests that raise it
+===  ==================  ======================================================================
+0    JOB_DONE            Command 6. Also ``apb_map`` and ``meet_irq_clear``.
+1    JOB_FAILED          Unsupported command 0x99. Also ``meet_abort_idle``.
+2    FATAL               A capture error at ``ERR_LIMIT`` = 1. Also ``dfi_violation`` with
+                         ``+VIOLATE_HALT``.
+3    CHECKER             ``CFC_TIMEOUT`` = 45, below the longest leveling block.
+4    PATCH_VERIFIED      A good patch. Also the patch and swap tests.
+5    PATCH_REJECTED      A patch with a wrong CRC. Also ``patch_reject``.
+6    PATCH_SWAPPED       The good patch, then one with a higher version. Also
+                         ``meet_abort_swap``.
+7    PATCH_FALLBACK      Not raised here. ``patch_mid_bad_offset``, ``patch_mid_bad_signature``
+                         and ``patch_bad_exit`` raise it.
+8    TRACK_SKIP          The controller withholds the tracking grant.
+9    REF_OWED            Leveling with ``T_REFI`` = 400 and ``REF_OWED_LIMIT`` = 2.
+10   CAPTURE_ERR         A capture forced while no command is outstanding.
+11   DFI_ERR             A controller command inside the leveling window.
+===  ==================  ======================================================================
+
+In builds without the patch manager the three patch causes are skipped.
+
+Builds
+------
+
+Every top-level test runs in the default build. The builds without the
+overlay (``PatchEnable`` = 0), without the ECC lane (``EccEnable`` = 0) and
+without both have their own lines in ``dv/tests/testlist``, with the suffixes
+``_nopatch``, ``_noecc`` and ``_bare``. A build runs every test that makes
+sense in it, and the table lists the ones it leaves out.
+
+==========================  ===========================  ==================================================
+Test                        Not run in                   Reason
+==========================  ===========================  ==================================================
+``patch_wl_whole``,         ``_nopatch``, ``_bare``      They load a patch image, and the patch window
+``patch_wl_mid``,                                        refuses every write in these builds.
+``patch_reject``,
+``swap_*``,
+``patch_protected``,
+``patch_mid_bad_*``,
+``patch_bad_exit``,
+``meet_abort_swap``
+``release_then_wait``,      ``_nopatch``, ``_bare``      They run their microcode from a patch image.
+``release_order``,
+``wb_overflow``
+``train_*``, ``track_*``,   ``_nopatch``, ``_noecc``,    Long runs. What depends on the build is the lane
+``refresh_hold_overrun``,   ``_bare``                    count and the mask, which ``wl_basic``,
+``update_apply``                                         ``train_full_ecc_off`` and ``update_apply_ecc_off``
+                                                         of the default list cover.
+``wl_basic_corner``,        ``_nopatch``, ``_noecc``,    The corner truth and the owed-refresh path do not
+``wl_refresh_owed``         ``_bare``                    depend on the build.
+``dfi_violation`` with      ``_nopatch``, ``_noecc``,    The halt path does not depend on the build.
+``+VIOLATE_HALT``           ``_bare``
+``reset_in_track``          ``_nopatch``, ``_noecc``,    A known issue in the default build. The
+                            ``_bare``                    ``reset_each`` lines of every build reset the
+                                                         block inside a tracking window.
+==========================  ===========================  ==================================================
+
+In the builds without the ECC lane, the leveling tests that check the result
+RAM against the reference model run with ``+TLM_WAIVE_LANE_WORDS``, because of
+the known issue of the lane words (see the known issues). ``apb_map`` runs in
+all four builds and checks that the registers of the missing lane and the
+patch window behave as the Register map section says.
+
+The 132 lines of ``dv/tests/testlist`` that use the top-level bench were run
+with the runner of ``make top`` on the microcode of ``make ucode``: 115 passed
+and 17 failed as listed known issues. The reduced builds add no known issue of
+their own beyond the ``abort_restore`` lines, which fail with their seeds in
+the default build too.

@@ -31,6 +31,12 @@ module cpt_ddr4_rank
   int unsigned counts[ddr_cmd_e];
   int unsigned wl_pulses = 0;
   int unsigned max_ref_gap_owned = 0;
+  int unsigned max_ref_gap = 0;
+  int unsigned block_refreshes = 0;
+  int unsigned longest_mode[3] = '{0, 0, 0};
+  int unsigned mode_entries[3] = '{0, 0, 0};
+  longint      mode_since[3] = '{0, 0, 0};
+  bit          mode_q[3] = '{1'b0, 1'b0, 1'b0};
   int unsigned block_mrs_log[$];
   longint      cycle = 0;
 
@@ -246,6 +252,9 @@ module cpt_ddr4_rank
       end
       CmdRef: begin
         refreshes++;
+        if (block_owns_i) block_refreshes++;
+        if (verbose) $display("[rank] cycle %0d: REF by the %s", now, block_owns_i ? "block" : "controller");
+        if (t_ref != Never && now - t_ref > max_ref_gap) max_ref_gap = int'(now - t_ref);
         t_ref = now;
         t_ref_interval = now;
         ref_gap_flagged = 1'b0;
@@ -285,6 +294,20 @@ module cpt_ddr4_rank
       apply_cmd(op, now);
     end
 
+    // Longest stay in each mode that forbids refresh: 0 leveling, 1 MPR, 2 VrefDQ training
+    begin
+      bit mode_now[3];
+      mode_now = '{mr[1][7], mr[3][2], mr[6][7]};
+      for (int k = 0; k < 3; k++) begin
+        if (mode_now[k] && !mode_q[k]) begin
+          mode_since[k] = now;
+          mode_entries[k]++;
+        end
+        if (mode_now[k] && now - mode_since[k] > longest_mode[k]) longest_mode[k] = int'(now - mode_since[k]);
+        mode_q[k] = mode_now[k];
+      end
+    end
+
     // Leveling pulses need write-leveling mode and tWLMRD after entering it
     if (wl_pulse_i === 1'b1) begin
       wl_pulses++;
@@ -296,9 +319,9 @@ module cpt_ddr4_rank
     end
 
     // Refresh interval while the block owns the bus
-    if (block_owns_i && check_refresh_interval) begin
+    if (block_owns_i) begin
       if (now - t_ref_interval > max_ref_gap_owned) max_ref_gap_owned = int'(now - t_ref_interval);
-      if (now - t_ref_interval > 9 * longint'(timing.t_refi) && !ref_gap_flagged) begin
+      if (check_refresh_interval && now - t_ref_interval > 9 * longint'(timing.t_refi) && !ref_gap_flagged) begin
         ref_gap_flagged = 1'b1;
         ref_interval_errors++;
         fail("state", $sformatf("no refresh for %0d cycles while the block owns the bus, 9 tREFI = %0d",

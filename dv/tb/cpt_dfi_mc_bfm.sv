@@ -110,6 +110,7 @@ module cpt_dfi_mc_bfm
   bit     upd_drain;
 
   bit     post_release;
+  longint last_release_fall = -1000000;
   bit     violated;
   int unsigned rng;
 
@@ -356,6 +357,7 @@ module cpt_dfi_mc_bfm
     windows[kind]++;
     win_len_last = len;
     win_len_last_kind[kind] = len;
+    last_release_fall = fall;
     if (len > win_len_max) win_len_max = len;
     if (len > win_len_max_kind[kind]) win_len_max_kind[kind] = len;
     if (verbose) $display("[mc] cycle %0d: window kind %0d released, %0d cycles", fall, kind, len);
@@ -363,8 +365,14 @@ module cpt_dfi_mc_bfm
 
   function automatic void record_withdraw(int kind, longint start, longint fall);
     int unsigned len = int'(fall - start);
+    int unsigned waited;
     withdrawn[kind]++;
-    if (grant_bound[kind] != 0 && len != grant_bound[kind] && !allow_early_withdraw) begin
+    // A request made while the previous window was being released counts its
+    // bound from that release, and rises only once the old acknowledge is low
+    waited = (start > last_release_fall && start - last_release_fall < grant_bound[kind]) ?
+             int'(start - last_release_fall) : 0;
+    if (grant_bound[kind] != 0 && !allow_early_withdraw &&
+        (len > grant_bound[kind] || len + waited < grant_bound[kind])) begin
       fail($sformatf("request kind %0d withdrawn after %0d cycles without a grant, bound %0d",
                      kind, len, grant_bound[kind]));
     end

@@ -65,12 +65,16 @@ module cpt_phy_model
   longint      drift_start = 0;
   bit          noise_enable = 1'b1;
   int unsigned drop_captures = 0;
+  // Code changes with bursts outstanding that a test expects from error restores
+  int unsigned restore_allowance = 0;
   bit          verbose = 1'b0;
+  bit          monitor_enable = 1'b0;
 
   // Results
   int unsigned errors = 0;
   int unsigned settle_errors = 0;
   int unsigned interlock_errors = 0;
+  int unsigned error_restores = 0;
   int unsigned port_errors = 0;
   int unsigned reads = 0;
   int unsigned mpr_reads = 0;
@@ -89,6 +93,7 @@ module cpt_phy_model
   code_t [NumLanes-1:0] rd_gate_q;
   code_t [NumLanes-1:0] rd_vref_q;
   bit          codes_seen;
+  bit          truth_drawn = 1'b0;
   int unsigned rng;
 
   logic wl_mode;
@@ -117,7 +122,8 @@ module cpt_phy_model
       drift_period[l] = 0;
       drift_sign[l] = 1;
     end
-    randomize_truth(1, 0);
+    // The testbench may have drawn its truth already in its own time-zero process
+    if (!truth_drawn) randomize_truth(1, 0);
   end
 
   function automatic void fail(string msg);
@@ -141,6 +147,7 @@ module cpt_phy_model
   // the last tap.
   function automatic void randomize_truth(int unsigned seed, int corner);
     int base;
+    truth_drawn = 1'b1;
     rng = (seed == 0) ? 32'h0BAD_5EED : seed * 32'h9E37_79B9 + 1;
     void'(xorshift(rng));
     for (int l = 0; l < NumLanes; l++) begin
@@ -158,6 +165,48 @@ module cpt_phy_model
       gate_center[0] = gate_half;
       gate_center[NumLanes-1] = NumTaps - 1 - gate_half;
     end
+
+    // Drawn after the lanes so that the leveling and gate truth of a seed stays put
+    dram_vref_opt = 14 + rand_below(20);
+    if (corner != 0) begin
+      gate_center[0] = gate_half - 1;
+      for (int k = 0; k < LaneBits; k++) begin
+        rd_center[k] = 3 + rand_below(3);
+        wr_center[k] = 3 + rand_below(3);
+        rd_center[(NumLanes-1)*LaneBits+k] = NumTaps - 6 + rand_below(3);
+        wr_center[(NumLanes-1)*LaneBits+k] = NumTaps - 6 + rand_below(3);
+      end
+    end
+  endfunction
+
+  // Keep every read eye and gate window clear of both ends of the delay line by
+  // margin taps, so that a drift of up to margin taps either way stays inside it
+  function automatic void keep_clear_of_ends(int margin);
+    int low = rd_half_max + margin;
+    int high = NumTaps - 1 - rd_half_max - margin;
+    for (int l = 0; l < NumLanes; l++) begin
+      int lowest = NumTaps;
+      int highest = -1;
+      int shift = 0;
+      if (gate_center[l] < gate_half + margin) gate_center[l] = gate_half + margin;
+      if (gate_center[l] > NumTaps - 1 - gate_half - margin) gate_center[l] = NumTaps - 1 - gate_half - margin;
+      for (int k = 0; k < LaneBits; k++) begin
+        lowest = (rd_center[l*LaneBits+k] < lowest) ? rd_center[l*LaneBits+k] : lowest;
+        highest = (rd_center[l*LaneBits+k] > highest) ? rd_center[l*LaneBits+k] : highest;
+      end
+      if (lowest < low) shift = low - lowest;
+      else if (highest > high) shift = high - highest;
+      for (int k = 0; k < LaneBits; k++) rd_center[l*LaneBits+k] += shift;
+    end
+  endfunction
+
+  function automatic void set_drift(int lane, int unsigned period, int sign);
+    drift_period[lane] = period;
+    drift_sign[lane] = sign;
+  endfunction
+
+  function automatic void start_drift();
+    drift_start = cycle;
   endfunction
 
   // Ground-truth accessors
@@ -195,9 +244,13 @@ module cpt_phy_model
     return (half < 0) ? 0 : half;
   endfunction
 
-  function automatic int wr_half();
-    int half = wr_half_max - abs_int(int'(u_rank.mr[6][5:0]) - dram_vref_opt) / wr_vref_slope;
+  function automatic int wr_half_at(int value);
+    int half = wr_half_max - abs_int(value - dram_vref_opt) / wr_vref_slope;
     return (half < 0) ? 0 : half;
+  endfunction
+
+  function automatic int wr_half();
+    return wr_half_at(int'(u_rank.mr[6][5:0]));
   endfunction
 
   // Pass inside the eye, fail outside, a coin toss on the edge tap
@@ -281,6 +334,59 @@ module cpt_phy_model
     end
   endfunction
 
+  // Worst code deviation per class: 0 leveling, 1 gate, 2 read DQ, 3 write DQ
+  localparam string ClassNames[4] = '{"WR_DQS", "RD_GATE", "RD_DQ", "WR_DQ"};
+
+  int     worst[4] = '{0, 0, 0, 0};
+  int     worst_index[4] = '{0, 0, 0, 0};
+  longint worst_cycle[4] = '{0, 0, 0, 0};
+
+  function automatic void note_worst(int kind, int index, int deviation);
+    if (deviation > worst[kind]) begin
+      worst[kind] = deviation;
+      worst_index[kind] = index;
+      worst_cycle[kind] = cycle;
+    end
+  endfunction
+
+  function automatic void monitor_codes();
+    for (int l = 0; l < NumLanes; l++) begin
+      note_worst(0, l, abs_int(int'(wr_dqs_i[l]) - true_wl_tap(l)));
+      note_worst(1, l, abs_int(int'(rd_gate_i[l]) - true_gate_center(l)));
+    end
+    for (int b = 0; b < NumBits; b++) begin
+      note_worst(2, b, abs_int(int'(rd_dq_i[b]) - true_rd_center(b)));
+      note_worst(3, b, abs_int(int'(wr_dq_i[b]) - true_wr_center(b)));
+    end
+  endfunction
+
+  // Largest deviation of the codes of this cycle over every class
+  function automatic int deviation_now();
+    int largest = 0;
+    for (int l = 0; l < NumLanes; l++) begin
+      largest = (abs_int(int'(wr_dqs_i[l]) - true_wl_tap(l)) > largest) ? abs_int(int'(wr_dqs_i[l]) - true_wl_tap(l)) : largest;
+      largest = (abs_int(int'(rd_gate_i[l]) - true_gate_center(l)) > largest) ? abs_int(int'(rd_gate_i[l]) - true_gate_center(l)) : largest;
+    end
+    for (int b = 0; b < NumBits; b++) begin
+      largest = (abs_int(int'(rd_dq_i[b]) - true_rd_center(b)) > largest) ? abs_int(int'(rd_dq_i[b]) - true_rd_center(b)) : largest;
+      largest = (abs_int(int'(wr_dq_i[b]) - true_wr_center(b)) > largest) ? abs_int(int'(wr_dq_i[b]) - true_wr_center(b)) : largest;
+    end
+    return largest;
+  endfunction
+
+  function automatic void clear_worst();
+    foreach (worst[k]) begin
+      worst[k] = 0;
+      worst_index[k] = 0;
+      worst_cycle[k] = 0;
+    end
+  endfunction
+
+  function automatic string worst_text(int kind);
+    return $sformatf("%s[%0d] %0d taps in cycle %0d", ClassNames[kind], worst_index[kind], worst[kind],
+                     worst_cycle[kind]);
+  endfunction
+
   always @(posedge clk_i) begin
     bit block_wr;
     bit any_cmd;
@@ -295,9 +401,16 @@ module cpt_phy_model
       last_change = cycle;
       foreach (pending[i]) begin
         if (pending[i].issue < cycle) begin
-          interlock_errors++;
-          fail($sformatf("codes changed while a burst issued in cycle %0d waits for its capture",
-                         pending[i].issue));
+          if (restore_allowance > 0) begin
+            restore_allowance--;
+            error_restores++;
+            $display("[phy] cycle %0d: codes changed while a burst issued in cycle %0d waits, taken as the restore after an error",
+                     cycle, pending[i].issue);
+          end else begin
+            interlock_errors++;
+            fail($sformatf("codes changed while a burst issued in cycle %0d waits for its capture",
+                           pending[i].issue));
+          end
           break;
         end
       end
@@ -366,6 +479,8 @@ module cpt_phy_model
       end
     end
     cap_valid_o <= cap_next;
+    // Probe codes inside a window are trials, so only settled codes count
+    if (monitor_enable && !block_owns_i) monitor_codes();
     cycle <= cycle + 1;
   end
 

@@ -49,8 +49,10 @@ module cpt_tb_checks
   logic upd_win;
   logic win_active;
 
-  always @(posedge clk_i or negedge rst_ni or negedge phy_rst_ni) begin
-    if (!rst_ni || !phy_rst_ni) begin
+  // The block reset's assertion is synchronized, so the block keeps a granted window
+  // until its request falls. Only the PHY reset clears the books at once.
+  always @(posedge clk_i or negedge phy_rst_ni) begin
+    if (!phy_rst_ni) begin
       mstr_granted_q <= 1'b0;
       upd_granted_q <= 1'b0;
     end else begin
@@ -77,7 +79,7 @@ module cpt_tb_checks
     if (!rst_ni) begin
       rst_low_edges++;
       rst_high_edges = 0;
-      if (rst_low_edges >= 3) rst_active = 1'b1;
+      if (rst_low_edges >= 4) rst_active = 1'b1;
     end else begin
       rst_low_edges = 0;
       if (rst_active) begin
@@ -90,7 +92,7 @@ module cpt_tb_checks
       phy_high_edges = 0;
     end else if (phy_active) begin
       phy_high_edges++;
-      if (phy_high_edges >= 2) phy_active = 1'b0;
+      if (phy_high_edges >= 6) phy_active = 1'b0;
     end
   end
 

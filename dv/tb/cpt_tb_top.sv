@@ -8,6 +8,11 @@ bind cpt_top cpt_tb_checks #(
   .NumBits (NumBits)
 ) u_tb_checks (.*);
 
+bind cpt_top cpt_tb_invariants #(
+  .NumLanes(NumLanes),
+  .NumBits (NumBits)
+) u_tb_invariants (.*);
+
 module tb
   import cpt_pkg::*;
   import cpt_dv_pkg::*;
@@ -184,7 +189,7 @@ module tb
 
   function automatic int unsigned total_errors();
     return tb_errors + u_apb.errors + u_mc.errors + u_phy.errors + u_phy.u_rank.errors +
-           dut.u_tb_checks.errors;
+           dut.u_tb_checks.errors + dut.u_tb_invariants.errors;
   endfunction
 
   task automatic finish_test();
@@ -303,10 +308,15 @@ module tb
   endtask
 
   `include "cpt_tb_ucode.svh"
+  `include "cpt_tb_tlm.svh"
   `include "test_apb_map.svh"
   `include "test_reset.svh"
   `include "test_wl.svh"
   `include "test_patch.svh"
+  `include "test_meet.svh"
+  `include "test_train.svh"
+  `include "test_swap.svh"
+  `include "test_recovery.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -341,9 +351,40 @@ module tb
       "wl_grant_at_bound": test_wl_grant("at_bound");
       "wl_refresh_owed": test_wl_refresh();
       "dfi_violation": test_dfi_violation();
+      "meet_param_read": test_meet_param_read();
+      "meet_cmd_read": test_meet_cmd_read();
+      "meet_result_drain": test_meet_result_drain();
+      "meet_cmd_during_job": test_meet_cmd_during_job();
+      "meet_track_during_job": test_meet_track_during_job();
+      "meet_abort_idle": test_meet_abort_idle();
+      "meet_abort_swap": test_meet_abort_swap();
+      "meet_irq_clear": test_meet_irq_clear();
+      "irq_causes": test_irq_causes();
       "patch_wl_whole": test_patch_wl("wl_patch_whole");
       "patch_wl_mid": test_patch_wl("wl_patch_mid");
       "patch_reject": test_patch_reject();
+      "train_full": test_train_full();
+      "train_jobs": test_train_jobs(JobReadEye);
+      "train_write_eye": test_train_jobs(JobWriteEye);
+      "track_drift": test_track_drift();
+      "track_grant_withheld": test_track_grant("withhold");
+      "track_grant_at_bound": test_track_grant("at_bound");
+      "refresh_hold_overrun": test_refresh_hold_overrun();
+      "update_apply": test_update_apply();
+      "swap_mid_call": test_swap_mid_call();
+      "swap_back_to_back": test_swap_back_to_back();
+      "swap_shadow_locked": test_swap_shadow_locked();
+      "patch_protected": test_patch_protected();
+      "patch_mid_bad_offset": test_patch_mid_bad("offset");
+      "patch_mid_bad_signature": test_patch_mid_bad("signature");
+      "patch_bad_exit": test_patch_bad_exit();
+      "results_at_irq": test_results_at_irq();
+      "release_then_wait": test_release_then_wait();
+      "track_err_limit": test_track_err_limit();
+      "abort_restore": test_abort_restore();
+      "release_order": test_release_order();
+      "wb_overflow": test_wb_overflow();
+      "reset_in_track": test_reset_in_track();
       default: tb_fail($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -1,8 +1,9 @@
 // Instruction-level reference model of the sequencer, the checker and the unit
-// registers the microcode sees. It runs the ROM image and the active patch, takes
-// window grants, events and sweep results from the testbench, and records the
-// transactions the block must produce: mode-register writes, setting writes, result
-// and status words, and checker errors.
+// registers the microcode sees, with its testbench API in cpt_tb_tlm.svh. A test calls
+// tlm_expect_job(cmd) right before it writes CMD (after PARAM and CTRL) and tlm_check()
+// once the job has ended and STATUS.WIN_HELD is clear. tlm_expect_idle() opens a span of
+// tracking ticks alone, and tlm_set_patch(image) names the patch that a swap made active.
+// Only spans without a detected error can be checked.
 
 package cpt_tlm_pkg;
   import cpt_pkg::*;
@@ -12,6 +13,14 @@ package cpt_tlm_pkg;
     int unsigned addr;
     logic [31:0] data;
   } tlm_write_t;
+
+  // A window request as the handshake monitor saw it
+  typedef struct {
+    int unsigned kind;
+    bit          granted;
+    int unsigned length;
+    bit          ended;
+  } tlm_request_t;
 
   // Kinds of recorded transactions
   localparam int unsigned TxMrs = 0;
@@ -25,8 +34,36 @@ package cpt_tlm_pkg;
   localparam int unsigned TxWreq = 8;
   localparam int unsigned TxRelease = 9;
   localparam int unsigned TxError = 10;
+  localparam int unsigned TxTrack = 11;
+
+  localparam int unsigned NumClasses = 5;
+
+  // Documented fields of the edge unit's words
+  localparam logic [31:0] LaneFields = 32'h0000_02FF;
+  localparam logic [31:0] VrefLaneFields = 32'h0001_7F3F;
+  localparam logic [31:0] BitFields = 32'h0007_3F3F;
+
+  // Result RAM map of the ROM jobs
+  localparam int unsigned ResWlBase = 32'h00;
+  localparam int unsigned ResRgBase = 32'h08;
+  localparam int unsigned ResReLane = 32'h10;
+  localparam int unsigned ResWeLane = 32'h18;
+  localparam int unsigned ResReBit = 32'h20;
+  localparam int unsigned ResWeBit = 32'h48;
+  localparam int unsigned ResWeScan = 32'h70;
+  localparam int unsigned VrefSteps = 16;
+
+  // Edge unit control and status bits
+  localparam logic [31:0] EdgePause = 32'h1;
+  localparam logic [31:0] EdgeResume = 32'h2;
+  localparam logic [31:0] EdgePaused = 32'h8;
 
   class cpt_tlm;
+    // Build
+    int unsigned num_lanes;
+    int unsigned num_bits;
+    bit          patch_enable;
+
     // Program
     logic [31:0] rom[RomWords];
     logic [31:0] ovl[OvlWords];
@@ -44,11 +81,12 @@ package cpt_tlm_pkg;
     logic [15:0] sreg;
     logic [15:0] areg;
     logic [15:0] sig_d;
-    bit          grant_next = 1'b1;
     int unsigned body_count;
     int unsigned body_len;
+    int unsigned block_writes;
     int unsigned header_step;
     bit          granted;
+    // Group results are not modeled and stay 0, so a branch on them is not predicted
     bit          cap_all;
     bit          cap_any;
     logic [7:0]  events_pending;
@@ -56,6 +94,10 @@ package cpt_tlm_pkg;
     bit          halted;
     bit          waiting;
     logic [7:0]  wait_mask;
+    bit          hold;
+    int unsigned win_kind;
+    bit          pausing;
+    bit          paused;
 
     // Unit register views
     logic [31:0] params[16];
@@ -65,30 +107,64 @@ package cpt_tlm_pkg;
     logic [31:0] track_cfg = 0;
     logic [31:0] edge_cfg[16];
     logic [31:0] edge_lane[MaxLanes];
+    logic [31:0] edge_vref_lane[MaxLanes];
+    logic [31:0] edge_vref_bit[MaxBits];
     logic [31:0] results[ResWords];
     bit          result_valid[ResWords];
 
-    // Recorded transactions and checker errors
+    // Live PHY codes, by class and bit or lane
+    logic [5:0]  codes[NumClasses][MaxBits];
+
+    // Inputs from the monitors: result words after the span (sweep results), window
+    // requests in order, and the mode-register writes seen on the command port
+    logic [31:0]  seen[ResWords];
+    tlm_request_t requests[$];
+    int unsigned  mrs_seen[$];
+    bit           refowed_possible;
+
+    // Per span: sweeps by mode, classes a sweep or tracking pass may move, values each
+    // code took from the microcode
+    int unsigned sweeps[4];
+    bit          swept[NumClasses];
+    bit          tracked;
+    int unsigned code_log[NumClasses][MaxBits][$];
+    int unsigned mrs_count;
+    int unsigned paybacks;
+
+    // Recorded transactions, checker errors and disagreements with the observations
     tlm_write_t  log[$];
     int unsigned errors = 0;
     int unsigned steps = 0;
     int unsigned overlay_steps = 0;
+    int unsigned span_steps = 0;
+    int unsigned span_overlay_steps = 0;
     string       last_error = "";
+    string       mismatches[$];
 
-    function new();
+    function new(int unsigned lanes = MaxLanes, bit patches = 1'b1);
+      num_lanes = lanes;
+      num_bits = lanes * LaneBits;
+      patch_enable = patches;
       foreach (rom[k]) rom[k] = '0;
       foreach (ovl[k]) ovl[k] = '0;
       foreach (cam[i]) cam[i] = '0;
       foreach (params[i]) params[i] = '0;
       foreach (edge_cfg[i]) edge_cfg[i] = '0;
       foreach (edge_lane[i]) edge_lane[i] = '0;
+      foreach (edge_vref_lane[i]) edge_vref_lane[i] = '0;
+      foreach (edge_vref_bit[i]) edge_vref_bit[i] = '0;
+      foreach (codes[c, k]) codes[c][k] = '0;
       foreach (results[i]) begin
         results[i] = '0;
         result_valid[i] = 1'b0;
+        seen[i] = '0;
       end
+      events_pending = '0;
       reset();
     endfunction
 
+    // Block reset: the vector clears the stacks and the checker registers. Pending
+    // events, the edge unit's settings and the PHY codes are kept.
     function void reset();
       pc = ResetVector;
       sig_d = '0;
@@ -100,14 +176,18 @@ package cpt_tlm_pkg;
       areg = '0;
       body_count = 0;
       body_len = 0;
+      block_writes = 0;
       header_step = 0;
       flag_z = 1'b0;
       flag_n = 1'b0;
       granted = 1'b0;
-      events_pending = '0;
       events_taken = '0;
       halted = 1'b0;
       waiting = 1'b0;
+      hold = 1'b0;
+      win_kind = WinNone;
+      pausing = 1'b0;
+      paused = 1'b0;
     endfunction
 
     function void record(int unsigned kind, int unsigned addr, logic [31:0] data);
@@ -125,6 +205,27 @@ package cpt_tlm_pkg;
       halted = 1'b1;
     endfunction
 
+    function void mismatch(string msg);
+      mismatches.push_back(msg);
+    endfunction
+
+    // Start of a span: clear what the last comparison used
+    function void begin_span();
+      log.delete();
+      mismatches.delete();
+      requests.delete();
+      mrs_seen.delete();
+      refowed_possible = 1'b0;
+      span_steps = steps;
+      span_overlay_steps = overlay_steps;
+      foreach (sweeps[m]) sweeps[m] = 0;
+      foreach (swept[c]) swept[c] = 1'b0;
+      foreach (code_log[c, k]) code_log[c][k].delete();
+      tracked = 1'b0;
+      mrs_count = 0;
+      paybacks = 0;
+    endfunction
+
     // Load a 548-word patch image as the active bank
     function void load_patch(logic [31:0] image[548]);
       for (int i = 0; i < CamEntries; i++) begin
@@ -137,10 +238,10 @@ package cpt_tlm_pkg;
         cam[i].src_sig = hi[23:8];
       end
       for (int k = 0; k < OvlWords; k++) ovl[k] = image[36+k];
-      redirects = 1'b1;
     endfunction
 
-    // Fetch with the redirect CAM
+    // Fetch with the redirect CAM. Outside the ROM and the active overlay, and in the
+    // overlay of a build without patches, the word is illegal (opcode 0).
     function logic [31:0] fetch(ref logic [11:0] fetch_pc, output bit redirected,
                                 output int unsigned offset, output logic [15:0] src_sig);
       redirected = 1'b0;
@@ -158,10 +259,83 @@ package cpt_tlm_pkg;
         end
       end
       if (fetch_pc >= OvlBase) begin
+        if (fetch_pc > OvlLimit || !patch_enable) return '0;
         overlay_steps++;
         return ovl[fetch_pc - OvlBase];
       end
       return rom[fetch_pc[10:0]];
+    endfunction
+
+    // PHY codes: lane classes have one code per lane
+    function bit per_bit(int unsigned cls);
+      return cls == PhyRdDq || cls == PhyWrDq;
+    endfunction
+
+    function int unsigned class_size(int unsigned cls);
+      return per_bit(cls) ? num_bits : num_lanes;
+    endfunction
+
+    function logic [31:0] phy_read(logic [11:0] index);
+      phy_index_t sel = phy_index_t'(index);
+      if (sel.cls >= NumClasses || sel.index >= class_size(sel.cls)) return '0;
+      return 32'(codes[sel.cls][sel.index]);
+    endfunction
+
+    function void phy_write(logic [11:0] index, logic [31:0] value);
+      phy_index_t sel = phy_index_t'(index);
+      int unsigned cls = sel.cls;
+      record(TxSetting, index, value);
+      if (win_kind == WinNone) begin
+        check_error($sformatf("setting write 0x%03h outside a window", index));
+        return;
+      end
+      if (cls >= NumClasses) return;
+      for (int unsigned k = 0; k < class_size(cls); k++) begin
+        bit hit;
+        case (sel.sel)
+          SelAll: hit = 1'b1;
+          SelLane: hit = per_bit(cls) ? (k / LaneBits == sel.index) : (k == sel.index);
+          default: hit = (k == sel.index);
+        endcase
+        if (hit && codes[cls][k] != value[5:0]) begin
+          codes[cls][k] = value[5:0];
+          code_log[cls][k].push_back(value[5:0]);
+        end
+      end
+    endfunction
+
+    // Sweep results. The edge unit's words are not visible before the microcode uses
+    // them, so each sweep takes them from the result words the job leaves in the RAM
+    // (seen). A Vref step of the write eye is visible only as its scan word, which
+    // holds the smallest window over the lanes, so every lane reads that window.
+    function void load_sweep(int unsigned mode);
+      int unsigned count = sweeps[mode & 3];
+      case (mode)
+        SweepLevel: begin
+          foreach (edge_lane[l]) edge_lane[l] = seen[ResWlBase+l] & LaneFields;
+          swept[PhyWrDqs] = 1'b1;
+        end
+        SweepGate: begin
+          foreach (edge_lane[l]) edge_lane[l] = seen[ResRgBase+l] & LaneFields;
+          swept[PhyRdGate] = 1'b1;
+        end
+        SweepReadEye: begin
+          foreach (edge_vref_lane[l]) edge_vref_lane[l] = seen[ResReLane+l] & VrefLaneFields;
+          foreach (edge_vref_bit[b]) edge_vref_bit[b] = seen[ResReBit+b] & BitFields;
+          swept[PhyRdDq] = 1'b1;
+        end
+        SweepWriteEye: begin
+          if (count < VrefSteps) begin
+            foreach (edge_vref_lane[l]) edge_vref_lane[l] = seen[ResWeScan+count] & 32'h0000_7F00;
+          end else begin
+            foreach (edge_vref_lane[l]) edge_vref_lane[l] = seen[ResWeLane+l] & VrefLaneFields;
+            foreach (edge_vref_bit[b]) edge_vref_bit[b] = seen[ResWeBit+b] & BitFields;
+          end
+          swept[PhyWrDq] = 1'b1;
+        end
+        default: ;
+      endcase
+      sweeps[mode & 3]++;
     endfunction
 
     function logic [31:0] ureg_read(logic [15:0] uaddr);
@@ -177,14 +351,27 @@ package cpt_tlm_pkg;
           return '0;
         end
         SpaceEdge: begin
+          if (index == EdgeIdxStatus) return paused ? EdgePaused : '0;
+          if (index == EdgeIdxLaneMask) return edge_cfg[index] & ((32'd1 << num_lanes) - 1);
           if (index < 16) return edge_cfg[index];
           if (index >= EdgeIdxLane0 && index < EdgeIdxLane0 + MaxLanes) return edge_lane[index-EdgeIdxLane0];
+          if (index >= EdgeIdxVrefLane0 && index < EdgeIdxVrefLane0 + MaxLanes) begin
+            return edge_vref_lane[index-EdgeIdxVrefLane0];
+          end
+          if (index >= EdgeIdxVrefBit0 && index < EdgeIdxVrefBit0 + MaxBits) return edge_vref_bit[index-EdgeIdxVrefBit0];
           return '0;
         end
         SpaceSeq: begin
           if (index == SeqIdxEvents) return 32'(events_taken);
           if (index >= SeqIdxLoop0 && index < SeqIdxLoop0 + NumLoops) return 32'(loops[index-SeqIdxLoop0]);
           if (index == SeqIdxDepth) return call_stack.size();
+          return '0;
+        end
+        SpacePhy: return phy_read(index);
+        // No refresh is ever owed on the modeled path (see step)
+        SpaceDce: begin
+          if (index == DceIdxWinKind) return win_kind;
+          if (index == DceIdxHold) return 32'(hold);
           return '0;
         end
         default: return '0;
@@ -195,14 +382,31 @@ package cpt_tlm_pkg;
       logic [3:0] space = uaddr[15:12];
       logic [11:0] index = uaddr[11:0];
       case (space)
-        SpacePhy: record(TxSetting, index, value);
-        SpaceEdge: if (index < 16) edge_cfg[index] = value;
+        SpacePhy: phy_write(index, value);
+        SpaceEdge: begin
+          if (index == EdgeIdxControl) edge_control(value);
+          else if (index < 16) edge_cfg[index] = value;
+        end
         default: ;
       endcase
     endfunction
 
+    // A pause asked for after a refresh-owed event stops the sweep at its next point,
+    // and the sweep event then reports the pause. A resume runs it on to its end.
+    function void edge_control(logic [31:0] value);
+      if (value & EdgePause) begin
+        paused = pausing;
+        pausing = 1'b0;
+      end
+      if ((value & EdgeResume) && paused) begin
+        paused = 1'b0;
+        events_pending[EvSweep] = 1'b1;
+      end
+    endfunction
+
     function bit alu(logic [3:0] func, logic [31:0] a, logic [31:0] b, output logic [31:0] y);
       bit write = 1'b1;
+      bit less = $signed(a) < $signed(b);
       case (func)
         AluAdd: y = a + b;
         AluSub: y = a - b;
@@ -216,13 +420,13 @@ package cpt_tlm_pkg;
           y = a - b;
           write = 1'b0;
         end
-        AluMin: y = (a < b) ? a : b;
-        AluMax: y = (a > b) ? a : b;
+        AluMin: y = less ? a : b;
+        AluMax: y = less ? b : a;
         default: y = '0;
       endcase
       if (func != AluMov) begin
         flag_z = (y == 0);
-        flag_n = (func == AluSub || func == AluCmp) ? (a < b) : y[31];
+        flag_n = (func == AluSub || func == AluCmp) ? less : y[31];
       end
       return write;
     endfunction
@@ -249,6 +453,56 @@ package cpt_tlm_pkg;
       header_step = 0;
     endfunction
 
+    // DRAM commands need a training or tracking window
+    function void need_bus(string what);
+      if (win_kind != WinTraining && win_kind != WinTracking) begin
+        check_error($sformatf("%s outside a training or tracking window", what));
+      end
+    endfunction
+
+    // A refresh-owed event during a sweep comes from the refresh timing and cannot be
+    // predicted here. When the span raised REF_OWED, we take that branch where the
+    // command port shows a payback next: the training mode left and entered again
+    // through the same mode register (MR1 bit 7, MR3 bit 2 or MR6 bit 7).
+    function bit payback_seen();
+      int unsigned first;
+      int unsigned second;
+      int unsigned mode_bit;
+      if (!refowed_possible || mrs_seen.size() < mrs_count + 2) return 1'b0;
+      first = mrs_seen[mrs_count];
+      second = mrs_seen[mrs_count+1];
+      case (first >> 16)
+        1, 6: mode_bit = 32'h80;
+        3: mode_bit = 32'h4;
+        default: return 1'b0;
+      endcase
+      return (first & mode_bit) == 0 && second == (first | mode_bit);
+    endfunction
+
+    // Grant of a window request, from the handshake monitor
+    function bit take_grant(int unsigned kind, int unsigned bound);
+      tlm_request_t seen_request;
+      if (bound == 0) return 1'b0;
+      if (requests.size() == 0) begin
+        mismatch($sformatf("window request kind %0d bound %0d predicted, none seen", kind, bound));
+        return 1'b0;
+      end
+      seen_request = requests.pop_front();
+      if (seen_request.kind != kind) begin
+        mismatch($sformatf("window request kind %0d seen, kind %0d predicted", seen_request.kind, kind));
+      end
+      if (!seen_request.granted && seen_request.ended &&
+          (seen_request.length > bound || seen_request.length + 4 < bound)) begin
+        mismatch($sformatf("window request kind %0d withdrawn after %0d cycles, bound %0d", kind,
+                           seen_request.length, bound));
+      end
+      if (seen_request.granted && seen_request.length > bound) begin
+        mismatch($sformatf("window request kind %0d granted after %0d cycles, bound %0d", kind,
+                           seen_request.length, bound));
+      end
+      return seen_request.granted;
+    endfunction
+
     // Execute one word. Returns 0 when the model stops at a wait it cannot end.
     function bit step();
       logic [31:0] word;
@@ -263,8 +517,17 @@ package cpt_tlm_pkg;
 
       if (halted) return 1'b0;
       if (waiting) begin
-        if ((events_pending & wait_mask) == 0) return 1'b0;
-        events_taken = events_pending & wait_mask;
+        logic [7:0] ready = events_pending & wait_mask;
+        // The sweep is still running after a refresh-owed event
+        if (wait_mask[EvRefOwed] && ready[EvSweep] && payback_seen()) begin
+          events_taken = 8'(1 << EvRefOwed);
+          pausing = 1'b1;
+          paybacks++;
+          waiting = 1'b0;
+          return 1'b1;
+        end
+        if (ready == 0) return 1'b0;
+        events_taken = ready;
         events_pending &= ~wait_mask;
         waiting = 1'b0;
         return 1'b1;
@@ -274,7 +537,7 @@ package cpt_tlm_pkg;
       word = fetch(fetch_pc, redirected, offset, src_sig);
       // A mid-block redirect ends the source block early and enters an overlay block
       // through its own header words
-      if (redirected && offset != 0) begin
+      if (redirected && offset != 0 && header_step >= 3) begin
         if (body_count != offset || sreg != src_sig) begin
           check_error($sformatf("mid-block redirect at 0x%03h: count %0d offset %0d", pc, body_count, offset));
           return 1'b0;
@@ -308,6 +571,7 @@ package cpt_tlm_pkg;
           end
           sreg = value;
           body_len = word[25:16];
+          block_writes = 0;
         end else begin
           areg = value;
           body_count = 0;
@@ -316,18 +580,25 @@ package cpt_tlm_pkg;
         pc = pc + 1;
         return 1'b1;
       end
-      if (is_header(op)) begin
-        check_error($sformatf("header word inside a body at 0x%03h", pc));
-        return 1'b0;
-      end
       if (!is_legal(op)) begin
         check_error($sformatf("illegal opcode at 0x%03h", pc));
+        return 1'b0;
+      end
+      if (is_header(op)) begin
+        check_error($sformatf("header word inside a body at 0x%03h", pc));
         return 1'b0;
       end
       body_count++;
       if (is_block_end(op) && body_count != body_len) begin
         check_error($sformatf("block length at 0x%03h: %0d, expected %0d", pc, body_count, body_len));
         return 1'b0;
+      end
+      if (op == OpRamWr || op == OpStat) begin
+        block_writes++;
+        if (block_writes > BlockWriteLimit) begin
+          check_error($sformatf("more than %0d buffer writes in the block at 0x%03h", BlockWriteLimit, pc));
+          return 1'b0;
+        end
       end
 
       case (op)
@@ -350,20 +621,46 @@ package cpt_tlm_pkg;
           logic [31:0] value = word[22] ? rs_value : 32'(word[15:0]);
           record((word[25:24] == StatIrq) ? TxIrq : TxStatus, word[23], value);
         end
-        OpMrs: record(TxMrs, word[24:22], word[25] ? 32'(rs_value[13:0]) : 32'(word[13:0]));
-        OpDcmd: record(TxDcmd, word[25:22], {word[21:18], 28'(rt_value)});
-        OpGroup: record(TxGroup, word[25:24], word[23] ? rs_value : 32'(word[7:0]));
+        OpMrs: begin
+          need_bus("MRS");
+          record(TxMrs, word[24:22], word[25] ? 32'(rs_value[13:0]) : 32'(word[13:0]));
+          mrs_count++;
+        end
+        OpDcmd: begin
+          case (word[25:22])
+            DcmdHoldSet: hold = 1'b1;
+            DcmdHoldClr: hold = 1'b0;
+            default: begin
+              need_bus("DRAM command");
+              record(TxDcmd, word[25:22], {word[21:18], 28'(rt_value)});
+            end
+          endcase
+        end
+        OpGroup: begin
+          need_bus("group");
+          record(TxGroup, {word[17:14], word[25:24]}, word[23] ? rs_value : 32'(word[7:0]));
+        end
         OpLoop: loops[word[25:24]] = word[23] ? 16'(rs_value) : word[15:0];
         OpSetCommit: ;
         OpWinRel: begin
-          record(TxRelease, 0, 0);
+          record(TxRelease, win_kind, 0);
           granted = 1'b0;
+          win_kind = WinNone;
         end
         OpSweep: begin
+          need_bus("sweep");
           record(TxSweep, word[25:22], 0);
+          load_sweep(word[25:22]);
           events_pending[EvSweep] = 1'b1;
         end
-        OpTrack: events_pending[EvSweep] = 1'b1;
+        OpTrack: begin
+          need_bus("tracking pass");
+          record(TxTrack, 0, 0);
+          tracked = 1'b1;
+          swept[PhyRdDq] = 1'b1;
+          swept[PhyRdGate] = 1'b1;
+          events_pending[EvSweep] = 1'b1;
+        end
         OpHalt: begin
           halted = 1'b1;
           return 1'b0;
@@ -378,8 +675,8 @@ package cpt_tlm_pkg;
           return 1'b1;
         end
         OpBrLoop: begin
-          loops[word[23:22]]--;
-          if (loops[word[23:22]] != 0) jump(word[11:0]);
+          loops[word[21:20]]--;
+          if (loops[word[21:20]] != 0) jump(word[11:0]);
           else jump(pc + 1);
           return 1'b1;
         end
@@ -417,8 +714,11 @@ package cpt_tlm_pkg;
           return 1'b1;
         end
         OpWinReq: begin
-          record(TxWreq, word[25:24], word[15:0]);
-          granted = grant_next;
+          int unsigned kind = word[25:24];
+          int unsigned bound = word[23] ? int'(rs_value[15:0]) : int'(word[15:0]);
+          record(TxWreq, kind, bound);
+          granted = take_grant(kind, bound);
+          if (granted) win_kind = kind;
           jump(pc + 1);
           return 1'b1;
         end
@@ -437,6 +737,33 @@ package cpt_tlm_pkg;
 
     function void post_event(int unsigned ev);
       events_pending[ev] = 1'b1;
+    endfunction
+
+    // Run a span from the idle wait: the command (if any) and one tracking tick per
+    // tracking request seen, in the order the requests were seen. A command that makes
+    // no request runs at the first idle wait that no tracking request claims.
+    function void run_span(bit have_cmd, logic [15:0] code);
+      int unsigned guard = 0;
+      while (!halted && guard < 64) begin
+        void'(run());
+        guard++;
+        if (halted || !waiting) break;
+        if (wait_mask[EvTick] && requests.size() != 0 && requests[0].kind == WinTracking &&
+            track_cfg[31:16] != 0) begin
+          post_event(EvTick);
+        end else if (wait_mask[EvCmd] && have_cmd) begin
+          cmd = code;
+          post_event(EvCmd);
+          have_cmd = 1'b0;
+        end else begin
+          break;
+        end
+      end
+      if (have_cmd) mismatch($sformatf("command %0d was never taken", code));
+      foreach (requests[i]) begin
+        mismatch($sformatf("window request kind %0d seen, none predicted", requests[i].kind));
+      end
+      requests.delete();
     endfunction
 
   endclass

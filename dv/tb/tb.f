@@ -8,4 +8,5 @@ ${CPT_ROOT}/dv/tb/cpt_dfi_mc_bfm.sv
 ${CPT_ROOT}/dv/tb/cpt_ddr4_rank.sv
 ${CPT_ROOT}/dv/tb/cpt_phy_model.sv
 ${CPT_ROOT}/dv/tb/cpt_tb_checks.sv
+${CPT_ROOT}/dv/tb/cpt_tb_invariants.sv
 ${CPT_ROOT}/dv/tb/cpt_tb_top.sv

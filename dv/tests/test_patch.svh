@@ -91,12 +91,14 @@ task automatic test_patch_wl(string name);
   wait_swap(name, image[0], status[8]);
   read_patch_status(status);
   if (!status[9]) tb_fail($sformatf("%s: redirects not enabled, PATCH_STATUS 0x%03h", name, status));
+  tlm_set_patch(image);
 
+  tlm_expect_job(JobWl);
   run_job(JobWl, 400000, 1'b1, overlay_pcs, seen);
   if (seen) begin
     check_job_end(JobWl, StateDone, 0);
     check_wl_run(lane_mask_all);
-    tlm_check_wl(image, 1'b1);
+    tlm_check();
   end
   $display("[tb] %s: %0d STATUS reads showed an overlay PC", name, overlay_pcs);
   if (overlay_pcs == 0) tb_fail($sformatf("%s: the sequencer PC was never seen in the overlay", name));

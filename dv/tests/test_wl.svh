@@ -182,95 +182,16 @@ task automatic check_wl_run(int unsigned lane_mask);
            u_phy.pulses, u_phy.u_rank.refreshes, u_phy.u_rank.max_ref_gap_owned);
 endtask
 
-// Reference model run of one leveling job, compared with what the monitors saw.
-// The lane results are the model's input (the sweep engine is not modeled), and
-// everything the microcode derives from them is predicted.
-task automatic tlm_check_wl(phex_t patch, bit patched);
-  cpt_tlm_pkg::cpt_tlm tlm;
-  logic [31:0] rom_image[RomWords];
-  logic [31:0] word;
-  logic [31:0] status;
-  logic [31:0] ucode_irq;
-  int unsigned mrs_predicted[$];
-  int unsigned last_status;
-  int unsigned last_irq;
-  int unsigned wr_dqs_predicted[MaxLanes];
-  int unsigned settings = 0;
-  tlm = new();
-  $readmemh($sformatf("%s/rom.hex", ucode_dir), rom_image);
-  foreach (rom_image[k]) tlm.rom[k] = rom_image[k];
-  if (patched) tlm.load_patch(patch);
-  for (int k = 0; k < 7; k++) tlm.params[k] = 32'(mr_values[k]);
-  tlm.params[ParamLaneMask] = lane_mask_all;
-  tlm.params[ParamBursts] = wl_bursts;
-  tlm.params[ParamTaps] = (NumTaps - 1) << 8;
-  void'(tlm.run());
-  tlm.cmd = JobWl;
-  tlm.post_event(EvCmd);
-  for (int l = 0; l < NumLanes; l++) begin
-    read_result(ResWl + l, word);
-    tlm.edge_lane[l] = word;
-  end
-  tlm.log.delete();
-  void'(tlm.run());
-  if (tlm.errors != 0) tb_fail($sformatf("reference model: %s", tlm.last_error));
-  foreach (wr_dqs_predicted[l]) wr_dqs_predicted[l] = 0;
-  foreach (tlm.log[i]) begin
-    case (tlm.log[i].kind)
-      cpt_tlm_pkg::TxMrs: mrs_predicted.push_back((tlm.log[i].addr << 16) | tlm.log[i].data[13:0]);
-      cpt_tlm_pkg::TxStatus: last_status = tlm.log[i].data;
-      cpt_tlm_pkg::TxIrq: last_irq = tlm.log[i].data;
-      cpt_tlm_pkg::TxSetting: begin
-        phy_index_t index = phy_index_t'(tlm.log[i].addr[11:0]);
-        settings++;
-        if (index.cls == PhyWrDqs && index.sel != SelAll) wr_dqs_predicted[index.index] = tlm.log[i].data[5:0];
-        if (index.cls == PhyWrDqs && index.sel == SelAll) foreach (wr_dqs_predicted[l]) wr_dqs_predicted[l] = tlm.log[i].data[5:0];
-      end
-      cpt_tlm_pkg::TxResult: begin
-        read_result(tlm.log[i].addr, word);
-        if (word != tlm.results[tlm.log[i].addr]) begin
-          tb_fail($sformatf("reference model: result[0x%02h] 0x%08h, predicted 0x%08h", tlm.log[i].addr, word,
-                            tlm.results[tlm.log[i].addr]));
-        end
-      end
-      default: ;
-    endcase
-  end
-  if (mrs_predicted.size() != u_phy.u_rank.block_mrs_log.size()) begin
-    tb_fail($sformatf("reference model: %0d mode-register writes predicted, %0d seen", mrs_predicted.size(),
-                      u_phy.u_rank.block_mrs_log.size()));
-  end else begin
-    foreach (mrs_predicted[i]) begin
-      if (mrs_predicted[i] != u_phy.u_rank.block_mrs_log[i]) begin
-        tb_fail($sformatf("reference model: MRS %0d is MR%0d 0x%04h, predicted MR%0d 0x%04h", i,
-                          u_phy.u_rank.block_mrs_log[i] >> 16, u_phy.u_rank.block_mrs_log[i] & 16'hFFFF,
-                          mrs_predicted[i] >> 16, mrs_predicted[i] & 16'hFFFF));
-      end
-    end
-  end
-  u_apb.read(RegStatus, status);
-  u_apb.read(RegUcodeIrq, ucode_irq);
-  if (status[15:0] != 16'(last_status)) tb_fail($sformatf("reference model: STATUS 0x%04h, predicted 0x%04h", status[15:0], last_status));
-  if (ucode_irq != last_irq) tb_fail($sformatf("reference model: UCODE_IRQ 0x%0h, predicted 0x%0h", ucode_irq, last_irq));
-  for (int l = 0; l < NumLanes; l++) begin
-    if (wr_dqs_dly[l] != wr_dqs_predicted[l]) begin
-      tb_fail($sformatf("reference model: WR_DQS[%0d] %0d, predicted %0d", l, wr_dqs_dly[l], wr_dqs_predicted[l]));
-    end
-  end
-  $display("[tb] reference model: %0d steps (%0d from the overlay), %0d MRS, %0d setting writes, %0d transactions",
-           tlm.steps, tlm.overlay_steps, mrs_predicted.size(), settings, tlm.log.size());
-endtask
-
 task automatic test_wl_basic();
   bit seen;
   int unsigned overlay_pcs;
-  phex_t no_patch;
   bringup(1'b1);
+  tlm_expect_job(JobWl);
   run_job(JobWl, 400000, 1'b0, overlay_pcs, seen);
   if (seen) begin
     check_job_end(JobWl, StateDone, 0);
     check_wl_run(lane_mask_all);
-    tlm_check_wl(no_patch, 1'b0);
+    tlm_check();
   end
   // Traffic keeps running after the window
   wait_cycles(2000);
@@ -286,6 +207,7 @@ task automatic test_wl_grant(string variant);
     "last_cycle": u_mc.ack_mode[0] = u_mc.AckLastCycle;
     default: u_mc.ack_mode[0] = u_mc.AckAtBound;
   endcase
+  tlm_expect_job(JobWl);
   run_job(JobWl, 400000, 1'b0, overlay_pcs, seen);
   if (!seen) return;
   if (variant == "last_cycle") begin
@@ -301,6 +223,7 @@ task automatic test_wl_grant(string variant);
     check_no_errors();
     check_windows();
   end
+  tlm_check();
   wait_cycles(1000);
 endtask
 
@@ -315,42 +238,12 @@ task automatic test_wl_refresh();
   t.t_refi = 400;
   program_timing(t);
   u_apb.write(RegRefOwedLimit, 2);
+  tlm_expect_job(JobWl);
   run_job(JobWl, 800000, 1'b0, overlay_pcs, seen);
   if (seen) begin
     check_job_end(JobWl, StateDone, 0);
     check_wl_run(lane_mask_all);
+    tlm_check();
   end
   wait_cycles(2000);
-endtask
-
-// The controller drives a command inside a training window: the block must raise
-// a DFI error, recover and end the job, and the DRAM must leave leveling mode
-task automatic test_dfi_violation();
-  bit seen;
-  int unsigned overlay_pcs;
-  logic [31:0] causes;
-  logic [31:0] data;
-  bringup(1'b1);
-  u_mc.violate_at = 200;
-  run_job(JobWl, 400000, 1'b0, overlay_pcs, seen);
-  if (!seen) return;
-  wait_cycles(4000);
-  u_apb.read(RegIrqStatus, causes);
-  if (!causes[IrqDfiErr]) tb_fail($sformatf("IRQ_STATUS 0x%03h without DFI_ERR", causes));
-  if (causes[IrqPatchFallback]) tb_fail("fallback raised for a DFI error");
-  u_apb.read(RegErrCount0 + 16'(4 * ErrDfi), data);
-  if (data == 0) tb_fail("ERR_COUNT[DFI] is 0");
-  u_apb.read(RegStatus, data);
-  if (data[StatusWinHeld]) tb_fail("window still held after recovery");
-  if (u_mc.violations_driven != 1) tb_fail("the controller did not drive its violation");
-  for (int c = 0; c < NumErrClasses; c++) begin
-    logic [31:0] count;
-    u_apb.read(RegErrCount0 + 16'(4 * c), count);
-    if (count != 0) $display("[tb] dfi_violation: ERR_COUNT[%0d] = %0d", c, count);
-  end
-  u_apb.read(RegErrFirst, causes);
-  $display("[tb] dfi_violation: ERR_FIRST 0x%08h, %0d pulses, %0d captures", causes, u_phy.pulses, u_phy.captures);
-  check_dram_modes();
-  $display("[tb] dfi_violation: IRQ_STATUS 0x%03h STATUS 0x%08h, %0d training windows", causes, data,
-           u_mc.windows[0]);
 endtask
