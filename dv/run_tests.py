@@ -37,9 +37,10 @@ def command(test, template, param_format):
     for item in test["params"]:
         name, value = item.split("=", 1)
         params.append(param_format.format(name=name, value=value))
+    plusargs = [f"+UCODE_DIR={ROOT / 'build' / 'ucode'}", *test["plusargs"]]
     return template.format(flist=str(ROOT / test["flist"]), top=test["top"],
                            seed=test["seed"], params=" ".join(params),
-                           plusargs=" ".join(test["plusargs"]))
+                           plusargs=" ".join(plusargs))
 
 
 def passed(result, log_text):

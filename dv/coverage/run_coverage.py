@@ -77,7 +77,8 @@ def run(test, binary, out, env, timeout):
     # gives no negedge at time zero, so under random values the asynchronous
     # resets would only act at the first clock edge.
     cmd = [str(binary), f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+0",
-           f"+verilator+coverage+file+{data}", *test["plusargs"]]
+           f"+verilator+coverage+file+{data}", f"+UCODE_DIR={ROOT / 'build' / 'ucode'}",
+           *test["plusargs"]]
     start = time.time()
     try:
         proc = subprocess.run(cmd, cwd=rundir, env=env, stdout=subprocess.PIPE,
