@@ -3,10 +3,11 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-faults they could show. A second reading of the plan added the cases R1 to R5.
+faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
+R8 came from the top-level tests and changed the design as stated.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
-marked "not yet written" and is listed in the known issues.
+listed in the known issues.
 
 .. list-table::
    :header-rows: 1
@@ -25,15 +26,16 @@ marked "not yet written" and is listed in the known issues.
      - The assembler solves adjusting words per class of joined exit and
        entry sides and checks every edge before it emits anything.
      - ``ucode/tests`` (guarded, nested and multi-exit loops, calls);
-       clean runs in ``make test``
+       ``fault_clean`` (1,000 clean runs of ROM jobs and random programs)
    * - 2
      - The refresh timer fires during write leveling, MPR reads or VrefDQ
        training, where DDR4 forbids refresh.
      - High
      - A refresh hold set by the microcode, up to eight owed refreshes, a
        refresh-owed event, payback outside the mode, and an error on the ninth.
-     - ``dce_unit`` (hold, owed, payback, ninth); rank model flags REF in a
-       forbidden mode in every top-level test
+     - ``dce_unit`` (hold, owed, payback, ninth); ``top_wl_refresh_owed``,
+       ``top_refresh_hold_overrun``, ``top_train_full``; the rank model flags
+       REF in a forbidden mode in every top-level test
    * - 3
      - A bank swap while the idle wait has already decoded the next SIGD:
        the flushed SIGD is decoded again and the checker reports header words
@@ -41,7 +43,7 @@ marked "not yet written" and is listed in the known issues.
      - High
      - Words reach the checker only as they leave decode for execute, so
        flushed words never change its state.
-     - ``seq_unit`` (swap flush); live swap test not yet written
+     - ``seq_unit`` (swap flush); ``top_swap_back_to_back``, ``top_swap_mid_call``
    * - 4
      - Results, DONE and an interrupt are written and the job jumps on, so
        firmware reads results before they drain; or a release followed by a
@@ -49,8 +51,8 @@ marked "not yet written" and is listed in the known issues.
      - Medium
      - A waiting instruction's block checkpoints before the wait. Status and
        interrupt-cause words go through the write buffer behind the results.
-     - ``ctx_unit`` (ordering of drained entries); ``wl_basic`` reads every
-       result when the interrupt is seen
+     - ``ctx_unit`` (ordering of drained entries); ``top_results_at_irq``,
+       ``top_release_then_wait``
    * - 5
      - Firmware writes the shadow bank while a verified patch is pending, so
        unverified words become active at the swap.
@@ -58,22 +60,22 @@ marked "not yet written" and is listed in the known issues.
      - Shadow writes are refused from ACTIVATE until the swap or a cancel.
        PENDING is reported on its own.
      - ``patch_unit`` (writes during verify, pending and the swap cycle);
-       ``patch_reject``
+       ``top_patch_reject``, ``top_swap_shadow_locked``
    * - 6
      - The controller's first command after a release lands inside tRFC,
        tMOD, tRP or SETTLE of the block's last command.
      - High
      - The release waits for every timing that gates the controller's next
        command and for SETTLE since the last setting change.
-     - ``dce_unit``; the controller model checks its first command after every
-       release in every top-level test
+     - ``dce_unit``; ``top_release_order``; the controller model checks its
+       first command after every release in every top-level test
    * - 7
      - A persistent fault reaches the error limit inside a tracking window in
        MPR mode and the sequencer halts holding the bus without refresh.
      - High
      - Recovery restores the modes and releases before halting. If that exit
        faults, the engine keeps refreshing unless the hold is set.
-     - Not yet written
+     - ``top_track_err_limit``
    * - 8
      - An overlay block with a wrong adjusting word jumps back into the ROM,
        the signature error fires with the PC in the ROM, and no fallback
@@ -81,40 +83,41 @@ marked "not yet written" and is listed in the known issues.
      - High
      - A sticky bit records that the job fetched from the overlay, and any
        control-flow fault while it is set causes a fallback.
-     - ``cfc_unit`` (sticky bit); ``patch_unit`` (fallback); top-level test not
-       yet written
+     - ``cfc_unit`` (sticky bit); ``patch_unit`` (fallback);
+       ``top_patch_bad_exit``
    * - 9
      - A block reset while the controller serves I/O resets every delay and
        Vref code and corrupts live traffic.
      - Medium
      - The PHY settings reset only on ``phy_rst_ni``.
-     - ``ctx_unit`` (each reset alone); ``reset_each``
+     - ``ctx_unit`` (each reset alone); ``top_reset_each`` in every build
    * - 10
      - A patch redirects the idle wait into the overlay, so the PC is never in
        the ROM at a wait and no later patch can be swapped in.
      - Medium
      - The vectors, the recovery routine and the idle loop lie in a protected
        ROM range, and the patch manager rejects entries inside it.
-     - ``patch_unit`` (protected range rejection)
+     - ``patch_unit`` (protected range rejection); ``top_patch_protected``
    * - 11
      - Tracking moves only read delays, so drift on the write path would pass
        two taps after about 60,000 cycles.
      - Medium
      - The modeled drift is each lane's read DQS timing, which moves the gate
        and read DQ centers. The write path is static in the rank model.
-     - Drift test not yet written
+     - ``top_track_drift``
    * - 12
      - A return address flipped during a long sweep wait is caught only at
        the return, far beyond a timeout bound counted from the upset.
      - Medium
      - Detection latency is counted from the first divergent fetch.
-     - Fault campaign not yet written
+     - ``fault_campaign`` (upsets during waits and stalls, latency from the
+       divergence)
    * - 13
      - Each tracking probe waits for its captures and SETTLE, so a window
        passes 200 cycles when the capture latency exceeds 31 cycles.
      - Medium
      - The capture latency is limited to 24 cycles and SETTLE to 8.
-     - Tracking window test at the limits not yet written
+     - ``top_track_drift`` at capture latency 24 and SETTLE 8
    * - R1
      - A retraining job writes a trial Vref and waits; the wait's checkpoint
        commits the trial Vref, and an abort or error then hands it to live
@@ -123,7 +126,7 @@ marked "not yet written" and is listed in the known issues.
      - PHY settings are committed only at the first checkpoint after a
        ``SETC`` instruction. Other checkpoints commit results and status
        only. A window is released only when live equals committed.
-     - ``ctx_unit`` (arm and commit); top-level abort test not yet written
+     - ``ctx_unit`` (arm and commit); ``top_abort_restore``
    * - R2
      - A pending release strands a queued MR6 write and owed refreshes when
        it waits only for timings, or deadlocks when it waits for an empty
@@ -131,7 +134,7 @@ marked "not yet written" and is listed in the known issues.
      - High
      - The release is a queued command, ordered behind every earlier command
        and every owed refresh.
-     - ``dce_unit`` (release ordering case)
+     - ``dce_unit`` (release ordering case); ``top_release_order``
    * - R3
      - Sixteen result writes and one status write in a block fill the write
        buffer with uncommitted entries, and the sequencer stalls with no
@@ -140,7 +143,7 @@ marked "not yet written" and is listed in the known issues.
      - Every buffer entry of a block counts against the limit of 16. The
        sequencer does not issue a seventeenth and the checker raises WINDOW.
        The assembler checks the same limit.
-     - ``cfc_unit`` (17 writes); ``seq_unit``
+     - ``cfc_unit`` (17 writes); ``seq_unit``; ``top_wb_overflow``
    * - R4
      - A block reset inside a tracking window leaves probe delays at the PHY
        and the first checkpoint after reset commits them.
@@ -148,7 +151,8 @@ marked "not yet written" and is listed in the known issues.
      - The block reset isolates the settings and restores live from
        committed one cycle before the block enters reset, and the commit arm
        is cleared by reset.
-     - ``ctx_unit`` (block reset in mid-traffic); ``reset_each``
+     - ``ctx_unit`` (block reset in mid-traffic); ``top_reset_in_track``,
+       ``top_reset_each``
    * - R5
      - The asynchronous assertion of the block reset collapses the write,
        commit and restore controls of the settings mid-cycle and corrupts a
@@ -156,4 +160,30 @@ marked "not yet written" and is listed in the known issues.
      - High
      - The block reset is asserted synchronously, after a synchronizer on
        the PHY reset domain, with the settings isolated one cycle earlier.
-     - ``ctx_unit``; ``reset_each``
+     - ``ctx_unit`` (block reset through the reset control);
+       ``top_reset_each``
+   * - R6
+     - A tracking interval fires during a job. At the idle wait the tracking
+       job requests its window while the job's release is still queued, and
+       the request either raises a WINDOW error or runs out its grant bound.
+     - Medium
+     - A request made while a granted window's release is queued waits for
+       that window to end, and its grant bound counts from then.
+     - ``top_meet_track_during_job``
+   * - R7
+     - With a short refresh interval a leveling sweep overruns the owed
+       refreshes, because a sweep cannot stop at a point boundary while the
+       microcode leaves the held mode to pay them back.
+     - High
+     - The edge unit pauses at a point boundary and resumes on request, and
+       every sweep wait in the microcode pays back owed refreshes outside the
+       held mode.
+     - ``patedge_unit`` (pause and resume); ``top_wl_refresh_owed``
+   * - R8
+     - The controller's type outputs of the PHY-master handshake changed
+       while its request was low, when an update window was requested.
+     - Low
+     - The type is registered and changes only as a PHY-master request
+       rises.
+     - Assertion ``TypeStableWhileLow``; the port checks of every top-level
+       test
