@@ -55,6 +55,8 @@ module cpt_dce_issue
   logic                      grp_busy_q;
   logic      [BurstCntW-1:0] grp_left_d;
   logic      [BurstCntW-1:0] grp_left_q;
+  logic      [     ColW-1:0] grp_col_d;
+  logic      [     ColW-1:0] grp_col_q;
 
   // Pipeline
   dce_slot_t                 slot;
@@ -66,6 +68,8 @@ module cpt_dce_issue
   logic                      wl_pulse_q;
   logic                      desc_tail_q;
   logic                      s1_burst_drop;
+  logic                      s1_burst;
+  logic                      burst_q;
 
   // Decision terms
   dce_gate_t                 gate;
@@ -80,8 +84,9 @@ module cpt_dce_issue
   logic                      grp_first;
   logic                      grp_last;
   logic      [       RowW:0] train_addr;
+  logic      [     ColW-1:0] grp_col;
   logic                      release_ready;
-  logic                      release_ready_q;
+  logic                      window_end_q;
 
   assign head_bg = head_i.bank[3:2];
   assign head_open = open_i[head_i.bank];
@@ -90,31 +95,36 @@ module cpt_dce_issue
   assign grp_first = !grp_busy_q;
   assign grp_last = grp_busy_q ? (grp_left_q == BurstCntW'(1)) : (grp_count == BurstCntW'(1));
   assign train_addr = {1'b0, cfg_i.train_row};
+  assign grp_col = grp_first ? '0 : grp_col_q;
 
   // Reads and leveling pulses whose descriptor has not reached the capture
   // interlock yet count as outstanding
   assign in_flight = bursts_busy_i || (s1_q.valid && s1_q.desc.valid) ||
                      (cmd_valid_q && desc_q.valid) || desc_tail_q;
 
-  // A command decided but not yet on the bus holds off setting writes, which
-  // would otherwise land between its SETTLE check and its issue
-  assign pending_o = s1_q.valid || cmd_valid_q || desc_tail_q;
+  // A burst decided but not yet on the bus holds off setting writes, which
+  // would otherwise land between its SETTLE check and its issue. Other
+  // commands do not look at SETTLE and let the writes through.
+  assign s1_burst = s1_q.valid && (s1_q.cmd inside {CmdRd, CmdWr, CmdLvl});
+  assign pending_o = s1_burst || burst_q || desc_tail_q;
 
   assign want_ref = own_i && owed_i && !hold_i && !grp_busy_q;
 
-  // The release waits one cycle more than the gates ask, because a controller
-  // command can reach the PHY side in the first cycle after ownership ends
-  assign release_ready = head_i.valid && (head_i.op == DceRelease) && granted_i && !hold_i &&
-                         !any_open_i && !want_ref && gate.window_end && !s1_q.valid &&
-                         !cmd_valid_q && !in_flight && !dirty_i && !err_i;
-
+  // The timing gates must have been open for one cycle more than they ask,
+  // because a controller command can reach the PHY side in the first cycle
+  // after ownership ends, one cycle sooner than an engine command decided in
+  // the release cycle. The other conditions need no margin.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_ready_q <= 1'b0;
+      window_end_q <= 1'b0;
     end else begin
-      release_ready_q <= release_ready;
+      window_end_q <= gate.window_end;
     end
   end
+
+  assign release_ready = head_i.valid && (head_i.op == DceRelease) && granted_i && !hold_i &&
+                         !any_open_i && !want_ref && gate.window_end && window_end_q &&
+                         !s1_q.valid && !cmd_valid_q && !in_flight && !dirty_i && !err_i;
 
   // Commands start only on an owned bus; the release gate also serves updates
   always_comb begin
@@ -207,6 +217,7 @@ module cpt_dce_issue
             pop_o = 1'b1;
           end else if (head_ready) begin
             burst = 1'b1;
+            slot.addr = 18'({grp_col, 3'b000});
             if (head_i.op == DceGrpRd) begin
               slot.cmd = CmdRd;
               slot.desc = '{valid: 1'b1, kind: DescRead, first: grp_first, last: grp_last};
@@ -256,8 +267,8 @@ module cpt_dce_issue
             slot.cmd = CmdPreAll;
             go = gate.pre;
           end else if (release_ready) begin
-            release_o = release_ready_q;
-            pop_o = release_ready_q;
+            release_o = 1'b1;
+            pop_o = 1'b1;
           end
         end
         default: begin
@@ -276,15 +287,19 @@ module cpt_dce_issue
   assign issue_o = slot;
   assign ref_done_o = slot.valid && (slot.cmd == CmdRef) && want_ref;
 
-  // Group progress
+  // Group progress. Burst k of a group goes to column 8 k, so the read-back
+  // of a group finds each burst where its write put it; a group of more than
+  // 128 bursts wraps to column 0.
   always_comb begin
     grp_busy_d = grp_busy_q;
     grp_left_d = grp_left_q;
+    grp_col_d = grp_col_q;
     if (err_i) begin
       grp_busy_d = 1'b0;
     end else if (burst && slot.valid) begin
       grp_busy_d = !grp_last;
       grp_left_d = grp_busy_q ? grp_left_q - 1'b1 : grp_count - 1'b1;
+      grp_col_d = grp_col + 1'b1;
     end
   end
 
@@ -292,9 +307,11 @@ module cpt_dce_issue
     if (!rst_ni) begin
       grp_busy_q <= 1'b0;
       grp_left_q <= '0;
+      grp_col_q <= '0;
     end else begin
       grp_busy_q <= grp_busy_d;
       grp_left_q <= grp_left_d;
+      grp_col_q <= grp_col_d;
     end
   end
 
@@ -305,6 +322,7 @@ module cpt_dce_issue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s1_q <= '0;
+      burst_q <= 1'b0;
       wr_req_q <= 1'b0;
       cmd_q <= {NumPhases{DfiDeselect}};
       cmd_valid_q <= 1'b0;
@@ -315,6 +333,7 @@ module cpt_dce_issue
       s1_q <= slot;
       wr_req_q <= slot.valid && (slot.cmd == CmdWr);
       cmd_valid_q <= s1_q.valid && !s1_burst_drop;
+      burst_q <= s1_burst && !s1_burst_drop;
       desc_q <= s1_burst_drop ? '0 : s1_q.desc;
       wl_pulse_q <= s1_q.valid && (s1_q.cmd == CmdLvl) && !s1_burst_drop;
       desc_tail_q <= desc_q.valid;

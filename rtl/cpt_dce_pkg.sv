@@ -14,6 +14,10 @@ package cpt_dce_pkg;
   localparam int unsigned OwedW = 4;
   localparam int unsigned WinLenW = 16;
   localparam int unsigned BoundW = 16;
+  localparam int unsigned ColW = 7;
+
+  // Cycles from the issue decision to the command on the PHY side
+  localparam int unsigned IssueDelay = 2;
 
   // DFI PHY-master and update types: training asks for the longest interval the
   // controller has programmed, tracking and updates for the shortest
@@ -35,7 +39,7 @@ package cpt_dce_pkg;
   } dce_cmd_e;
 
   // One decided command; bank is {bg, ba}, or {0, MR number} for MRS, and addr
-  // is the row for ACT and the value for MRS
+  // is the row for ACT, the value for MRS and the column for RD and WR
   typedef struct packed {
     logic        valid;
     dce_cmd_e    cmd;
@@ -99,10 +103,12 @@ package cpt_dce_pkg;
       end
       // A12 high keeps BL8 when MR0 selects on-the-fly burst length
       CmdWr: begin
+        pins.address[9:0] = addr[9:0];
         pins.address[AddrRasN] = 1'b1;
         pins.address[12] = 1'b1;
       end
       CmdRd: begin
+        pins.address[9:0] = addr[9:0];
         pins.address[AddrRasN] = 1'b1;
         pins.address[AddrWeN] = 1'b1;
         pins.address[12] = 1'b1;

@@ -2,7 +2,8 @@
 // Every counter starts at the command that governs it and counts the programmed
 // DFI cycles down, so a gate flag is a flop and the issue decision only ANDs
 // them. Each counter has one source and one value, so a reload can never
-// shorten a wait that is still running.
+// shorten a wait that is still running. The one exception is tRP, which loads
+// a shorter value at the grant, when no engine wait can be running.
 
 `include "cpt_assert.svh"
 
@@ -173,8 +174,18 @@ module cpt_dce_timing
   );
 
   // From PRE and PREA. The grant counts as a precharge-all, because the
-  // controller's last command before its ack may be exactly that.
-  logic pre_rp_done;
+  // controller's last command before its ack may be exactly that. Its PREA
+  // can be on the bus in the ack cycle, one cycle before the grant pulse, and
+  // our next command reaches the bus IssueDelay cycles after its decision, so
+  // the grant waits that much less.
+  localparam int unsigned GrantLead = IssueDelay + 1;
+
+  logic       pre_rp_done;
+  logic [7:0] grant_rp;
+  logic [7:0] rp_value;
+
+  assign grant_rp = (cfg_i.t_rp > 8'(GrantLead)) ? cfg_i.t_rp - 8'(GrantLead) : '0;
+  assign rp_value = grant_i ? grant_rp : cfg_i.t_rp;
 
   cpt_dce_timer #(
       .Width(8)
@@ -182,7 +193,7 @@ module cpt_dce_timing
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (is_pre || grant_i),
-      .value_i(cfg_i.t_rp),
+      .value_i(rp_value),
       .done_o (pre_rp_done)
   );
 
@@ -247,8 +258,14 @@ module cpt_dce_timing
       .done_o (lvl_wlo_done)
   );
 
-  // From a setting change
-  logic settle_done;
+  // From a setting change. set_change comes in the first cycle of the new
+  // codes, and a burst reaches the bus IssueDelay cycles after its decision,
+  // so the counter runs that much shorter than SETTLE. The release waits one
+  // cycle more, which gives the controller's first command its full SETTLE.
+  logic       settle_done;
+  logic [3:0] settle_wait;
+
+  assign settle_wait = (cfg_i.settle > 4'(IssueDelay)) ? cfg_i.settle - 4'(IssueDelay) : '0;
 
   cpt_dce_timer #(
       .Width(4)
@@ -256,7 +273,7 @@ module cpt_dce_timing
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .load_i (set_change_i),
-      .value_i(cfg_i.settle),
+      .value_i(settle_wait),
       .done_o (settle_done)
   );
 
@@ -279,11 +296,14 @@ module cpt_dce_timing
                      rd_rtw_done;
     end
     gate_o.settle = settle_done;
+
+    // A setting change seen this cycle reaches the settle counter only in the next
     gate_o.window_end = common_done && pre_rp_done && mrs_mrd_done && wr_wr_done &&
                         rd_rtp_done && (&wr_wtr_l_done) && wr_wtr_s_done && lvl_wlo_done &&
-                        settle_done;
+                        settle_done && !set_change_i;
   end
 
+  `CPT_ASSERT(NoCommandAtGrant, grant_i |-> !issue_i)
   `CPT_ASSERT(OneCommandAtATime, $onehot0({is_act, is_pre, is_ref, is_mrs, is_rd, is_wr, is_lvl}))
 
 endmodule

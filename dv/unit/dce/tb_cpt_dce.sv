@@ -465,12 +465,13 @@ module tb_cpt_dce;
         3'b001:  check_cmd(KRef, 0, 0, owned);
         3'b010:  check_cmd(pins.address[AddrAp] ? KPreAll : KPre, bank, 0, owned);
         3'b100, 3'b101: begin
-          if (owned && (pins.address[AddrAp] || !pins.address[12] || pins.address[9:0] != '0)) begin
+          if (owned && (pins.address[AddrAp] || !pins.address[12] || pins.address[13] ||
+                        pins.address[11] || pins.address[2:0] != '0)) begin
             fail("RD/WR address bits wrong");
           end
           is_rd = (rcw == 3'b101);
           is_wr = (rcw == 3'b100);
-          check_cmd(is_rd ? KRd : KWr, bank, 0, owned);
+          check_cmd(is_rd ? KRd : KWr, bank, int'(pins.address[9:0]), owned);
         end
         default: fail($sformatf("unexpected command code %b", rcw));
       endcase
@@ -803,6 +804,40 @@ module tb_cpt_dce;
     release_window();
     tick(20);
     if (count(KPreAll) != 1) fail("no precharge before release");
+  endtask
+
+  // Burst k of a read or write group uses column 8 k, wrapping after 128
+  // bursts; MPR reads stay at column 0
+  task automatic test_columns();
+    int counts[4] = '{5, 5, 3, 130};
+    int n;
+    int k;
+    int col;
+    int want;
+    start_test("burst columns");
+    open_training();
+    send(DceGrpWr, 0, 5, counts[0]);
+    send(DceGrpRd, 0, 5, counts[1]);
+    send(DceGrpMpr, 0, 5, counts[2]);
+    send(DceGrpRd, 0, 5, counts[3]);
+    wait_idle();
+    tick(20);
+    expect_seq({"REF ACT", {5{" WR"}}, {5{" RD"}}, {3{" RD"}}, {130{" RD"}}});
+    n = 0;
+    k = 0;
+    foreach (log_q[i]) begin
+      if (!log_q[i].owned || !(log_q[i].kind inside {KRd, KWr})) continue;
+      while (n < 4 && k >= counts[n]) begin
+        n++;
+        k = 0;
+      end
+      col = log_q[i].addr;
+      want = (n == 2) ? 0 : 8 * (k % 128);
+      if (col != want) fail($sformatf("group %0d burst %0d at column %0d, expected %0d", n, k, col, want));
+      k++;
+    end
+    if (n != 3 || k != counts[3]) fail("column check did not see every burst");
+    release_window();
   endtask
 
   // Descriptor flags, checked on their own monitor
@@ -1351,6 +1386,7 @@ module tb_cpt_dce;
     test_commands();
     test_full_rate();
     test_descriptors();
+    test_columns();
     test_leveling();
     test_refresh();
     test_settle();
