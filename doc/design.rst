@@ -304,7 +304,23 @@ alone knows which sweeps run in a held mode.
 Index                   Write                          Read
 ======================  =============================  ==================================
 ``EdgeIdxControl``      [0] pause after the current    [0] pause requested and not yet
-                        point, [1] resume              taken
+                        point, [1] resume, [2] load    taken
+                        the probe offsets of the
+                        mask's bits from the Vref
+                        bit results, [3] cut the
+                        mask's gate offsets to 63
+                        less the lane result's tap
+``EdgeIdxMprEntry``     [13:0] MR3 value entering      Same
+                        MPR mode, [15] the tracking
+                        pass writes the MR3 pair
+``EdgeIdxMprExit``      [13:0] MR3 value leaving       Same
+                        MPR mode
+``EdgeIdxBitOffset0``   [5:0] probe offset of bit b    Same
++ b                     (``EdgeIdxProbeOffset``
+                        writes every bit)
+``EdgeIdxLaneOffset0``  [5:0] gate probe offset of     Same
++ l                     lane l (``EdgeIdxGateOffset``
+                        writes every lane)
 ``EdgeIdxStatus``       Ignored                        [0] busy, [1] tracking, [2] last
                                                        pass aborted, [3] sweep paused,
                                                        [7:4] last sweep mode

@@ -96,7 +96,8 @@ Form                                              Meaning
 Unit registers are named by space and register: ``edge.start_tap``,
 ``edge.end_tap``, ``edge.bursts``, ``edge.lane_mask``, ``edge.lane[2]``,
 ``edge.bit[17]``, ``edge.vref_lane[3]``, ``edge.vref_bit[17]``,
-``edge.vref_index``, ``edge.control``, ``edge.status``, ``pat.mode``,
+``edge.vref_index``, ``edge.control``, ``edge.status``, ``edge.mpr_entry``,
+``edge.mpr_exit``, ``edge.bit_offset[17]``, ``edge.lane_offset[2]``, ``pat.mode``,
 ``pat.mpr_pattern``, ``pat.threshold``, ``pat.seed[1]``, ``regs.param3``,
 ``regs.cmd``, ``regs.retry_limit``, ``regs.err_limit``, ``regs.track_cfg``,
 ``cfc.consecutive``, ``cfc.last_class``, ``cfc.count[4]``, ``dce.owed``,
@@ -331,8 +332,12 @@ sweeps ``rd_gate`` over MPR reads. Each lane's gate goes to its first
 passing tap plus the margin. The default margin of 4 taps puts the gate in
 the middle of a gate window of 8 taps, measured from the opening edge, which
 is the only edge the sweep finds. The margin is also written to the tracking
-gate offset, so that the tracking gate probes sit on the window's edges.
-A lane that passes at the start tap is placed from the start tap.
+gate offset of every lane before the sweep. Once the codes are placed, the
+routine has the edge unit cut each lane's offset to 63 less its first passing
+tap (``edge.control`` bit 3), so that the gate less its offset is always the
+first passing tap, even where the placed code was clamped at 63. The gate
+probes thus sit on the opening edge and one margin past the gate. A lane
+that passes at the start tap is placed from the start tap.
 
 The read eye saves the five ``rd_vref`` codes, then runs 16 Vref steps. A
 step writes the step's code to ``rd_vref`` of every lane, enters MPR mode
@@ -341,9 +346,15 @@ index and the keep flag set. The edge unit thus keeps, per lane, the code
 with the widest smallest bit window and every bit's edges there. At the end
 each lane in the mask takes its best code, and every read DQ of the lane
 goes to the center of its window at that code. Lanes outside the mask get
-their saved code back. The tracking probe offset is set to (w − 1) / 2, with
-w the smallest window over the lanes, so that the DQ probes sit just inside
-the eye's edges.
+their saved code back. Finally every bit of the mask takes its own tracking
+probe offset from its window at the kept code (``edge.control`` bit 2):
+offset = (right − left) / 2, rounded down, which is the center less the left
+edge. The minus probe therefore lands on the last passing tap on the left,
+and the plus probe on the right edge or one tap inside it. For example a bit
+with edges 20 and 37 is placed at 28 with offset 8, and probed at 20 and 36.
+Each bit has its own offset because a single offset taken from the narrowest
+eye would let the center of a wider eye trail by two taps or more before
+either probe fails.
 
 The write eye sets PRBS-7 (or PRBS-15) and the bank from ``PARAM10``. All
 lanes share the rank's one MR6, so each VrefDQ step clears the Vref results
@@ -377,12 +388,43 @@ Tracking and settings
 ~~~~~~~~~~~~~~~~~~~~~
 
 A tracking tick runs a tracking pass. Before the request it sets the lane
-mask from ``PARAM7``, the MPR pattern and location, and the two MR3 values,
-so the window holds only the grant check, the MPR entry, the pass, the MPR
-exit, SETC and the release. It requests a tracking window with the grant
-bound from ``regs.track_cfg``. A withheld grant skips the interval, which
-the engine counts. No hold is needed, because a tracking window has no
-refresh.
+mask from ``PARAM7``, the MPR pattern and location, and the two MR3 values
+(``edge.mpr_exit`` = ``PARAM3``, ``edge.mpr_entry`` = ``PARAM3`` | 0x0004 with
+bit 15 set). It then requests a tracking window with the grant bound from
+``regs.track_cfg``. A withheld grant skips the interval, which the engine
+counts. No hold is needed, because a tracking window has no refresh.
+
+The window holds three short blocks: the grant check, ``TRACK`` with its
+wait, and SETC, release and a one-cycle ``WAITT``. The edge unit queues the
+MPR entry ahead of its first probe and the MPR exit right behind its last
+read group, so the exit goes out as soon as the last capture is in, while the
+votes are still being formed. The ``WAITT`` is there only for its checkpoint,
+which commits the move two cycles after SETC, so the release that is already
+queued does not wait for a jump and a block header.
+
+The window at capture latency 24 and ``SETTLE`` 8 runs as follows, in cycles
+from the grant (``top_track_drift``, seed 3):
+
+==========  =============================================================
+Cycle       Step
+==========  =============================================================
+0 to 1      ``WREQ`` completes
+2 to 5      Grant check (header and branch)
+6 to 8      Header of the ``TRACK`` block
+9           ``TRACK``, and the MPR entry request in the next cycle
+11          First probe written, MPR entry on the bus in cycle 13
+20 to 52    Four MPR reads, captures, group result
+52          Result of probe 1, probe 2 written in the same cycle
+93, 134     Results of probes 2 and 3, each with the next probe's write
+175         Result of probe 4, MPR exit on the bus in cycle 176
+176 to 177  Move written, end of the pass
+179 to 184  Header, SETC, release, ``WAITT`` and its checkpoint
+186         Release taken, the window ends
+==========  =============================================================
+
+Each later probe takes 41 cycles: 9 from the write to the first read
+(``SETTLE`` and the engine's issue), 6 for four reads at tCCD 2, the
+capture latency of 24 and 2 for the compare.
 
 Command 7 requests an update window and, for each lane l whose
 ``PARAM11 + l`` [31] is set, writes [5:0] to ``wr_dqs``, [13:8] to
@@ -410,14 +452,14 @@ otherwise it ends the job as failed with reason 4.
 Budgets
 -------
 
-The ROM holds 2,033 of 2,048 words in 191 blocks. The longest block is
+The ROM holds 2,035 of 2,048 words in 191 blocks. The longest block is
 ``re_set0`` at 70 cycles (body and header), below the reset value of
 ``CFC_TIMEOUT``. No block has more than 8 write-buffer writes. ``make
 ucode`` prints these figures and the protected range.
 
 The cycle counts below are estimates from the instruction counts and the
 budget of the specification (tCCD_L 2, capture latency 16, SETTLE 4, 64
-taps, 16 bursts). They have not been measured.
+taps, 16 bursts). Only the tracking window has also been measured.
 
 ==================  ===========  ===============================================
 Job                 Cycles       Made of
@@ -429,7 +471,8 @@ Write eye           110,000      17 sweeps of about 6,100, payback and centering
 Full training       about        The four above in one window, against a target
                     182,000      of 2,000,000
 Tracking window     about 140    Grant to release at L = 16 and S = 4; 183 at
-                                 L = 24 and S = 8
+                                 L = 24 and S = 8 (186 measured by
+                                 ``top_track_drift`` in ``make top``)
 ==================  ===========  ===============================================
 
 Assumptions and open points

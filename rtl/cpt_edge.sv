@@ -40,6 +40,10 @@ module cpt_edge
   localparam int unsigned VrefClearBit = 9;
   localparam int unsigned PauseBit = 0;
   localparam int unsigned ResumeBit = 1;
+  localparam int unsigned LoadBitOffsetsBit = 2;
+  localparam int unsigned LoadLaneOffsetsBit = 3;
+  localparam int unsigned MprOnBit = 15;
+  localparam code_t CodeMax = '1;
 
   // Configuration
   code_t               start_tap_q;
@@ -49,10 +53,17 @@ module cpt_edge
   code_t               vref_index_q;
   logic                vref_on_q;
   logic [MaxLanes-1:0] lane_mask_q;
-  code_t               probe_offset_q;
   logic [3:0]          bank_q;
-  code_t               gate_offset_q;
+  logic                mpr_on_q;
+  logic [MrValueW-1:0] mpr_entry_q;
+  logic [MrValueW-1:0] mpr_exit_q;
   logic [MaxLanes-1:0] lanes;
+
+  // Tracking probe offsets
+  code_t [MaxBits-1:0]  bit_offset_q;
+  code_t [MaxLanes-1:0] lane_offset_q;
+  logic                 load_bit_offsets;
+  logic                 load_lane_offsets;
 
   // Pass control
   logic        busy;
@@ -120,9 +131,14 @@ module cpt_edge
 
   // EdgeIdxControl: [0] pause the running sweep after its current point,
   // [1] resume a paused sweep. Both are one-cycle requests, and a request the
-  // unit cannot take (no sweep running, nothing paused) is dropped.
+  // unit cannot take (no sweep running, nothing paused) is dropped. [2] and
+  // [3] load the probe offsets of the lanes in the mask from the results.
   assign pause = ureg_wr && (ureg_index == EdgeIdxControl) && ureg_req_i.wdata[PauseBit];
   assign resume = ureg_wr && (ureg_index == EdgeIdxControl) && ureg_req_i.wdata[ResumeBit];
+  assign load_bit_offsets = ureg_wr && (ureg_index == EdgeIdxControl) &&
+                            ureg_req_i.wdata[LoadBitOffsetsBit];
+  assign load_lane_offsets = ureg_wr && (ureg_index == EdgeIdxControl) &&
+                             ureg_req_i.wdata[LoadLaneOffsetsBit];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -133,9 +149,10 @@ module cpt_edge
       vref_index_q <= '0;
       vref_on_q <= 1'b0;
       lane_mask_q <= ActiveLanes;
-      probe_offset_q <= OffsetReset;
       bank_q <= '0;
-      gate_offset_q <= OffsetReset;
+      mpr_on_q <= 1'b0;
+      mpr_entry_q <= '0;
+      mpr_exit_q <= '0;
     end else if (ureg_wr) begin
       case (ureg_index)
         EdgeIdxStartTap: start_tap_q <= ureg_req_i.wdata[DelayW-1:0];
@@ -149,15 +166,64 @@ module cpt_edge
           vref_on_q <= ureg_req_i.wdata[VrefOnBit];
         end
         EdgeIdxLaneMask: lane_mask_q <= ureg_req_i.wdata[MaxLanes-1:0] & ActiveLanes;
-        EdgeIdxProbeOffset: probe_offset_q <= ureg_req_i.wdata[DelayW-1:0];
         EdgeIdxBank: bank_q <= ureg_req_i.wdata[3:0];
-        EdgeIdxGateOffset: gate_offset_q <= ureg_req_i.wdata[DelayW-1:0];
+        EdgeIdxMprEntry: begin
+          mpr_entry_q <= ureg_req_i.wdata[MrValueW-1:0];
+          mpr_on_q <= ureg_req_i.wdata[MprOnBit];
+        end
+        EdgeIdxMprExit: mpr_exit_q <= ureg_req_i.wdata[MrValueW-1:0];
         default: ;
       endcase
     end
   end
 
   assign lanes = lane_mask_q & ActiveLanes;
+
+  // Probe offsets. EdgeIdxProbeOffset and EdgeIdxGateOffset write every bit or
+  // every lane. A bit loads half its window at the kept Vref, (right - left) / 2,
+  // which puts its minus probe on the window's left edge. A lane's gate offset
+  // is cut to 63 less its first passing tap, because the gate job clamps the
+  // placed code there.
+  for (genvar b = 0; b < MaxBits; b++) begin : g_bit_offset
+    logic  on;
+    code_t half;
+
+    assign on = (b < NumBits) && lanes[b/LaneBits];
+    assign half = code_t'((vref_bit[b].right - vref_bit[b].left) >> 1);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bit_offset_q[b] <= OffsetReset;
+      end else if (ureg_wr && (ureg_index == EdgeIdxProbeOffset)) begin
+        bit_offset_q[b] <= ureg_req_i.wdata[DelayW-1:0];
+      end else if (ureg_wr && (ureg_index == EdgeIdxBitOffset0 + 12'(b))) begin
+        bit_offset_q[b] <= ureg_req_i.wdata[DelayW-1:0];
+      end else if (load_bit_offsets && on && vref_bit[b].found) begin
+        bit_offset_q[b] <= half;
+      end
+    end
+  end
+
+  for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_offset
+    logic  on;
+    code_t room;
+
+    assign on = (l < NumLanes) && lanes[l];
+    assign room = CodeMax - lane_result[l].tap;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        lane_offset_q[l] <= OffsetReset;
+      end else if (ureg_wr && (ureg_index == EdgeIdxGateOffset)) begin
+        lane_offset_q[l] <= ureg_req_i.wdata[DelayW-1:0];
+      end else if (ureg_wr && (ureg_index == EdgeIdxLaneOffset0 + 12'(l))) begin
+        lane_offset_q[l] <= ureg_req_i.wdata[DelayW-1:0];
+      end else if (load_lane_offsets && on && lane_result[l].found &&
+                   (room < lane_offset_q[l])) begin
+        lane_offset_q[l] <= room;
+      end
+    end
+  end
 
   // Status: [0] busy, [1] tracking, [2] last pass aborted, [3] sweep paused,
   // [7:4] last sweep mode
@@ -172,9 +238,14 @@ module cpt_edge
         rdata[VrefOnBit] = vref_on_q;
       end
       EdgeIdxLaneMask: rdata[MaxLanes-1:0] = lane_mask_q;
-      EdgeIdxProbeOffset: rdata[DelayW-1:0] = probe_offset_q;
+      EdgeIdxProbeOffset: rdata[DelayW-1:0] = bit_offset_q[0];
       EdgeIdxBank: rdata[3:0] = bank_q;
-      EdgeIdxGateOffset: rdata[DelayW-1:0] = gate_offset_q;
+      EdgeIdxGateOffset: rdata[DelayW-1:0] = lane_offset_q[0];
+      EdgeIdxMprEntry: begin
+        rdata[MrValueW-1:0] = mpr_entry_q;
+        rdata[MprOnBit] = mpr_on_q;
+      end
+      EdgeIdxMprExit: rdata[MrValueW-1:0] = mpr_exit_q;
       EdgeIdxControl: rdata[PauseBit] = pause_asked;
       EdgeIdxStatus: rdata[7:0] = {mode, paused, aborted, tracking, busy};
       // Result tables: the index hits at most one entry, so an OR of the
@@ -183,10 +254,12 @@ module cpt_edge
         for (int unsigned b = 0; b < NumBits; b++) begin
           rdata |= (ureg_index == EdgeIdxBit0 + 12'(b)) ? bit_result[b] : '0;
           rdata |= (ureg_index == EdgeIdxVrefBit0 + 12'(b)) ? vref_bit[b] : '0;
+          rdata[DelayW-1:0] |= (ureg_index == EdgeIdxBitOffset0 + 12'(b)) ? bit_offset_q[b] : '0;
         end
         for (int unsigned l = 0; l < NumLanes; l++) begin
           rdata |= (ureg_index == EdgeIdxLane0 + 12'(l)) ? lane_result[l] : '0;
           rdata |= (ureg_index == EdgeIdxVrefLane0 + 12'(l)) ? vref_lane[l] : '0;
+          rdata[DelayW-1:0] |= (ureg_index == EdgeIdxLaneOffset0 + 12'(l)) ? lane_offset_q[l] : '0;
         end
       end
     endcase
@@ -250,6 +323,9 @@ module cpt_edge
     .read_array_i   (read_array_q),
     .probe_bursts_i (cfg_i.probe_bursts),
     .bank_i         (bank_q),
+    .mpr_on_i       (mpr_on_q),
+    .mpr_entry_i    (mpr_entry_q),
+    .mpr_exit_i     (mpr_exit_q),
     .result_valid_i (result_i.valid),
     .dce_req_o      (dce_req_o),
     .dce_ready_i    (dce_ready_i),
@@ -319,8 +395,8 @@ module cpt_edge
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .lanes_i        (lanes),
-    .probe_offset_i (probe_offset_q),
-    .gate_offset_i  (gate_offset_q),
+    .dq_offset_i    (bit_offset_q),
+    .gate_offset_i  (lane_offset_q),
     .hysteresis_i   (cfg_i.hysteresis),
     .dq_center_i    (dq_center),
     .gate_center_i  (gate_center),

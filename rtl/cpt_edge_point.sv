@@ -4,7 +4,9 @@
 // write that moves the tracked delays. Both end with a single setting write
 // (the restore, or the move) and a done pulse; an error abandons the pass.
 // A sweep can also stop after any point but the last with the same restore
-// and done pulse, and later carry on from the next tap.
+// and done pulse, and later carry on from the next tap. A tracking pass can
+// also enter and leave MPR mode itself, so that the window holds no MRS of
+// the sequencer.
 
 `include "cpt_assert.svh"
 
@@ -30,6 +32,9 @@ module cpt_edge_point
   input  logic                  read_array_i,
   input  logic [7:0]            probe_bursts_i,
   input  logic [3:0]            bank_i,
+  input  logic                  mpr_on_i,
+  input  logic [MrValueW-1:0]   mpr_entry_i,
+  input  logic [MrValueW-1:0]   mpr_exit_i,
 
   // Units
   input  logic                  result_valid_i,
@@ -73,18 +78,20 @@ module cpt_edge_point
   input  code_t [MaxLanes-1:0]  gate_move_i
 );
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     StIdle,
     StLoad,
     StWrite,
     StReqWrite,
     StReqRead,
+    StExit,
     StWait,
     StFinish,
     StFinal
   } state_e;
 
   localparam logic [1:0] LastPhase = 2'd3;
+  localparam logic [2:0] MprModeReg = 3'd3;
 
   state_e      state_q;
   state_e      state_d;
@@ -115,6 +122,10 @@ module cpt_edge_point
   dce_req_t    req_q;
   dce_req_t    read_req;
   dce_req_t    write_req;
+  dce_req_t    entry_req;
+  dce_req_t    exit_req;
+  logic        mpr_q;
+  logic        early_write;
 
   logic [MaxBits-1:0]  bit_mask;
   logic [MaxLanes-1:0] lane_mask;
@@ -258,7 +269,22 @@ module cpt_edge_point
 
     write_req = read_req;
     write_req.op = DceGrpWr;
+
+    entry_req = '0;
+    entry_req.valid = 1'b1;
+    entry_req.op = DceMrs;
+    entry_req.mr = MprModeReg;
+    entry_req.arg = 18'(mpr_entry_i);
+
+    exit_req = entry_req;
+    exit_req.arg = 18'(mpr_exit_i);
   end
+
+  // The next probe is offered in the cycle its predecessor's result arrives,
+  // because its codes do not depend on that result. If the write is not taken
+  // there, it waits in StWrite as usual.
+  assign early_write = (state_q == StWait) && result_valid_i && tracking_q &&
+                       (phase_q != LastPhase) && !err;
 
   // ---------------------------------------------------------------------------
   // Pass state
@@ -274,7 +300,11 @@ module cpt_edge_point
           state_d = StWrite;
         end
       end
-      StLoad: state_d = StWrite;
+      StLoad: begin
+        if (!req_q.valid || dce_ready_i) begin
+          state_d = StWrite;
+        end
+      end
       StWrite: begin
         if (phy_wr_ready_i) begin
           state_d = (!tracking_q && (mode_q == SweepWriteEye)) ? StReqWrite : StReqRead;
@@ -287,13 +317,22 @@ module cpt_edge_point
       end
       StReqRead: begin
         if (dce_ready_i) begin
+          state_d = (tracking_q && mpr_q && (phase_q == LastPhase)) ? StExit : StWait;
+        end
+      end
+      StExit: begin
+        if (dce_ready_i) begin
           state_d = StWait;
         end
       end
       StWait: begin
         if (result_valid_i) begin
           if (tracking_q) begin
-            state_d = (phase_q == LastPhase) ? StFinal : StWrite;
+            if (phase_q == LastPhase) begin
+              state_d = StFinal;
+            end else begin
+              state_d = phy_wr_ready_i ? StReqRead : StWrite;
+            end
           end else if (last_point) begin
             state_d = StFinish;
           end else begin
@@ -328,6 +367,7 @@ module cpt_edge_point
       pause_q <= 1'b0;
       pausing_q <= 1'b0;
       owner_q <= 1'b0;
+      mpr_q <= 1'b0;
       done_q <= 1'b0;
       clear_q <= 1'b0;
       finish_q <= 1'b0;
@@ -353,6 +393,8 @@ module cpt_edge_point
             paused_q <= 1'b0;
             owner_q <= 1'b1;
             phase_q <= '0;
+            mpr_q <= mpr_on_i;
+            req_q <= mpr_on_i ? entry_req : '0;
           end else if (start_i) begin
             tracking_q <= 1'b0;
             aborted_q <= 1'b0;
@@ -371,7 +413,12 @@ module cpt_edge_point
             wr_q <= point_wr;
           end
         end
-        StLoad: wr_q <= probe_wr;
+        StLoad: begin
+          if (!req_q.valid || dce_ready_i) begin
+            req_q.valid <= 1'b0;
+            wr_q <= probe_wr;
+          end
+        end
         StWrite: begin
           if (phy_wr_ready_i) begin
             wr_q.valid <= 1'b0;
@@ -386,6 +433,14 @@ module cpt_edge_point
         StReqRead: begin
           if (dce_ready_i) begin
             req_q.valid <= 1'b0;
+            if (tracking_q && mpr_q && (phase_q == LastPhase)) begin
+              req_q <= exit_req;
+            end
+          end
+        end
+        StExit: begin
+          if (dce_ready_i) begin
+            req_q.valid <= 1'b0;
           end
         end
         StWait: begin
@@ -393,7 +448,13 @@ module cpt_edge_point
             first_q <= 1'b0;
             if (tracking_q) begin
               phase_q <= next_phase;
-              wr_q <= (phase_q == LastPhase) ? move_wr : probe_wr;
+              if (phase_q == LastPhase) begin
+                wr_q <= move_wr;
+              end else if (phy_wr_ready_i) begin
+                req_q <= read_req;
+              end else begin
+                wr_q <= probe_wr;
+              end
             end else if (last_point) begin
               finish_q <= 1'b1;
             end else if (pause_req) begin
@@ -457,7 +518,7 @@ module cpt_edge_point
   end
 
   assign dce_req_o = req_q;
-  assign phy_wr_o = wr_q;
+  assign phy_wr_o = early_write ? probe_wr : wr_q;
   assign owner_o = owner_q;
   assign done_o = done_q;
   assign busy_o = (state_q != StIdle);
@@ -495,6 +556,11 @@ module cpt_edge_point
   `CPT_ASSERT(PausingSweep_A, pausing_q |-> (state_q == StFinal) && !tracking_q)
   `CPT_ASSERT_KNOWN(OwnerKnown_A, owner_o)
   `CPT_ASSERT_KNOWN(DoneKnown_A, done_o)
+  `CPT_ASSERT(MrsOnlyTracking_A, (dce_req_o.valid && (dce_req_o.op == DceMrs)) |-> (tracking_q && mpr_q))
+  `CPT_ASSERT(EarlyWriteTracking_A, early_write |-> !wr_q.valid)
+  `CPT_COVER(EarlyWriteTaken_C, early_write && phy_wr_ready_i)
+  `CPT_COVER(EarlyWriteHeld_C, early_write && !phy_wr_ready_i)
+  `CPT_COVER(MprExitQueued_C, (state_q == StExit) && dce_ready_i)
   `CPT_COVER(AbortMidSweep_C, err && (state_q == StWait) && !tracking_q)
   `CPT_COVER(AbortMidTrack_C, err && (state_q == StWait) && tracking_q)
   `CPT_COVER(WriteBackpressure_C, phy_wr_o.valid && !phy_wr_ready_i)

@@ -1,6 +1,6 @@
 // Tracking probes, votes and hysteresis.
-// The probe codes are the pass's saved centers moved by the probe or gate
-// offset, clamped to the code range. After the four probes each tracked delay
+// The probe codes are the pass's saved centers moved by each bit's or each
+// lane's own offset, clamped to the code range. After the four probes each tracked delay
 // votes toward the side that passed when the other failed, and it moves one tap
 // once its run of equal votes reaches the hysteresis count.
 
@@ -15,8 +15,8 @@ module cpt_edge_track
   input  logic                       clk_i,
   input  logic                       rst_ni,
   input  logic [MaxLanes-1:0]        lanes_i,
-  input  code_t                      probe_offset_i,
-  input  code_t                      gate_offset_i,
+  input  code_t [MaxBits-1:0]        dq_offset_i,
+  input  code_t [MaxLanes-1:0]       gate_offset_i,
   input  logic [3:0]                 hysteresis_i,
   input  code_t [MaxBits-1:0]        dq_center_i,
   input  code_t [MaxLanes-1:0]       gate_center_i,
@@ -70,13 +70,13 @@ module cpt_edge_track
 
   // Probe codes
   for (genvar b = 0; b < MaxBits; b++) begin : g_dq_probe
-    assign dq_minus_o[b] = code_sub(dq_center_i[b], probe_offset_i);
-    assign dq_plus_o[b] = code_add(dq_center_i[b], probe_offset_i);
+    assign dq_minus_o[b] = code_sub(dq_center_i[b], dq_offset_i[b]);
+    assign dq_plus_o[b] = code_add(dq_center_i[b], dq_offset_i[b]);
   end
 
   for (genvar l = 0; l < MaxLanes; l++) begin : g_gate_probe
-    assign gate_minus_o[l] = code_sub(gate_center_i[l], gate_offset_i);
-    assign gate_plus_o[l] = code_add(gate_center_i[l], gate_offset_i);
+    assign gate_minus_o[l] = code_sub(gate_center_i[l], gate_offset_i[l]);
+    assign gate_plus_o[l] = code_add(gate_center_i[l], gate_offset_i[l]);
   end
 
   // Probe outcomes

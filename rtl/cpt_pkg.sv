@@ -482,11 +482,15 @@ package cpt_pkg;
   localparam logic [11:0] EdgeIdxBank = 12'h006;
   localparam logic [11:0] EdgeIdxGateOffset = 12'h007;
   localparam logic [11:0] EdgeIdxControl = 12'h008;
+  localparam logic [11:0] EdgeIdxMprEntry = 12'h009;
+  localparam logic [11:0] EdgeIdxMprExit = 12'h00A;
   localparam logic [11:0] EdgeIdxStatus = 12'h00F;
   localparam logic [11:0] EdgeIdxBit0 = 12'h100;
   localparam logic [11:0] EdgeIdxLane0 = 12'h200;
   localparam logic [11:0] EdgeIdxVrefLane0 = 12'h300;
   localparam logic [11:0] EdgeIdxVrefBit0 = 12'h340;
+  localparam logic [11:0] EdgeIdxBitOffset0 = 12'h380;
+  localparam logic [11:0] EdgeIdxLaneOffset0 = 12'h3C0;
 
   // Per-bit sweep result as read through EdgeIdxBit0 + bit
   typedef struct packed {
@@ -717,6 +721,9 @@ package cpt_pkg;
     DceGrpLvl  = 4'd10,
     DceRelease = 4'd11
   } dce_op_e;
+
+  // Mode-register value bits that an MRS request carries in arg
+  localparam int unsigned MrValueW = 14;
 
   // One queued command request; arg is the MR value, the row, or the burst count
   typedef struct packed {

@@ -2,7 +2,7 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'h1e2653c3;
+  localparam logic [31:0] RomId = 32'h6bb3627d;
   localparam logic [10:0] ProtLo = 11'h000;
   localparam logic [10:0] ProtHi = 11'h0a1;
   localparam int unsigned LongestBlock = 70;
@@ -26,16 +26,16 @@ package cpt_ucode_pkg;
   localparam logic [11:0] RomWlCheck = 12'h1e9;
   localparam logic [11:0] RomWlExit = 12'h232;
   localparam logic [11:0] RomRtRg = 12'h24f;
-  localparam logic [11:0] RomRtRe = 12'h2f7;
-  localparam logic [11:0] RomRtWe = 12'h4f3;
-  localparam logic [11:0] RomJobWl = 12'h704;
-  localparam logic [11:0] RomJobRg = 12'h70b;
-  localparam logic [11:0] RomJobRe = 12'h712;
-  localparam logic [11:0] RomJobWe = 12'h719;
-  localparam logic [11:0] RomJobFull = 12'h720;
-  localparam logic [11:0] RomJobApply = 12'h772;
-  localparam logic [11:0] RomJobTrack = 12'h7d2;
+  localparam logic [11:0] RomRtRe = 12'h2f9;
+  localparam logic [11:0] RomRtWe = 12'h4f0;
+  localparam logic [11:0] RomJobWl = 12'h701;
+  localparam logic [11:0] RomJobRg = 12'h708;
+  localparam logic [11:0] RomJobRe = 12'h70f;
+  localparam logic [11:0] RomJobWe = 12'h716;
+  localparam logic [11:0] RomJobFull = 12'h71d;
+  localparam logic [11:0] RomJobApply = 12'h76f;
+  localparam logic [11:0] RomJobTrack = 12'h7cf;
   localparam logic [11:0] RomTrkEnter = 12'h7e4;
-  localparam logic [11:0] RomTrkExit = 12'h7ea;
+  localparam logic [11:0] RomTrkExit = 12'h7e9;
 
 endpackage

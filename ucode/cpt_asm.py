@@ -70,9 +70,10 @@ UNIT_REGS = {
     "edge": {"start_tap": 0x000, "end_tap": 0x001, "bursts": 0x002,
              "vref_index": 0x003, "lane_mask": 0x004, "probe_offset": 0x005,
              "bank": 0x006, "gate_offset": 0x007, "control": 0x008,
-             "status": 0x00F,
+             "mpr_entry": 0x009, "mpr_exit": 0x00A, "status": 0x00F,
              "bit": (0x100, 40), "lane": (0x200, 5),
-             "vref_lane": (0x300, 5), "vref_bit": (0x340, 40)},
+             "vref_lane": (0x300, 5), "vref_bit": (0x340, 40),
+             "bit_offset": (0x380, 40), "lane_offset": (0x3C0, 5)},
 }
 PHY_CLASS = {"rd_dq": 0, "wr_dq": 1, "wr_dqs": 2, "rd_gate": 3, "rd_vref": 4}
 PHY_PER_BIT = {"rd_dq", "wr_dq"}

@@ -642,6 +642,8 @@ rg_commit:
     li r1, STEP_APPLIED << 8
     or r1, r1, r13
     rwr RES_PROGRESS(r0), r1
+    li r1, EDGE_LOAD_LANE_OFFSETS
+    movw edge.control, r1
     li r1, 0
     ret
 
@@ -836,18 +838,14 @@ re_set4:
     rwr RES_RE_BIT + BIT(r0), r1
 .endr
 
-; Tracking probes the DQ at half the smallest window, less one, from center
+; Every bit of the mask takes half its window as its tracking probe offset
 re_commit:
     setc
     li r1, STEP_APPLIED << 8
     or r1, r1, r13
     rwr RES_PROGRESS(r0), r1
-    call lane_min
-
-re_probe:
-    subi r1, r1, 1
-    shri r1, r1, 1
-    movw edge.probe_offset, r1
+    li r1, EDGE_LOAD_BIT_OFFSETS
+    movw edge.control, r1
     li r1, 0
     ret
 
@@ -1299,7 +1297,8 @@ apply_commit:
 ; Tracking pass on an interval tick. The grant bound is TRACK_CFG[31:16];
 ; a withheld grant skips the interval, which the engine counts. Tracking
 ; reads only the MPR, and everything that can be set up before the grant
-; is, to keep the window short.
+; is, to keep the window short. The edge unit writes the MR3 entry and exit
+; around its probes itself.
 
 job_track:
     movr r1, regs.param7
@@ -1309,7 +1308,10 @@ job_track:
     li r1, MPR_LOCATION
     movw edge.bank, r1
     movr r3, regs.param3
-    ori r4, r3, MR3_MPR_ENABLE
+    movw edge.mpr_exit, r3
+    li r4, EDGE_MPR_ON | MR3_MPR_ENABLE
+    or r4, r4, r3
+    movw edge.mpr_entry, r4
     movr r2, regs.track_cfg
     shri r2, r2, 16
     wreq tracking, r2
@@ -1318,12 +1320,15 @@ trk_granted:
     br nogrant, idle_return
 
 trk_enter:
-    mrs mr3, r4
     track
     waite sweep
 
+; The wait only gives the checkpoint that commits the move, two cycles after
+; SETC, so the queued release is not held up by a jump and a block header
 trk_exit:
-    mrs mr3, r3
     setc
     wrel
+    waitt 1
+
+trk_done:
     jmp idle_return

@@ -222,6 +222,8 @@ module tb_cpt_patedge;
   int        err_after_last_capture = -1;
   bit        err_next_cycle = 1'b0;
   int unsigned groups_done = 0;
+  // Every request taken, in order; MRS requests issue nothing in this model
+  dce_req_t    req_log[$];
   int unsigned cap_errs = 0;
   int unsigned results = 0;
 
@@ -309,7 +311,10 @@ module tb_cpt_patedge;
       // Requests, taken only from the owner
       if (dce_req.valid && dce_ready) begin
         check(owner, "command request without ownership");
-        req_queue.push_back(dce_req);
+        req_log.push_back(dce_req);
+        if (dce_req.op != DceMrs) begin
+          req_queue.push_back(dce_req);
+        end
       end
 
       // Unissued commands are dropped on an error
@@ -795,6 +800,18 @@ module tb_cpt_patedge;
     ureg_read(SpacePat, PatIdxLaneStatus, data);
     check(data == (1 << NumLanes) - 1, "last gate group passed every lane");
     ureg_write(SpacePat, PatIdxThreshold, 0);
+
+    // Gate offsets from the results: the margin, cut where the gate would clamp
+    ureg_write(SpaceEdge, EdgeIdxGateOffset, 20);
+    ureg_write(SpaceEdge, EdgeIdxControl, 32'h8);
+    for (int l = 0; l < NumLanes; l++) begin
+      int expect_offset;
+      expect_offset = (63 - gate_lo[l] < 20) ? 63 - gate_lo[l] : 20;
+      ureg_read(SpaceEdge, EdgeIdxLaneOffset0 + 12'(l), data);
+      check(data == expect_offset, $sformatf("lane %0d gate offset %0d expected %0d", l, data,
+                                             expect_offset));
+    end
+    ureg_write(SpaceEdge, EdgeIdxGateOffset, 4);
   endtask
 
   task automatic random_windows(ref int lo [MaxBits], ref int hi [MaxBits]);
@@ -931,22 +948,44 @@ module tb_cpt_patedge;
       ureg_read(SpaceEdge, EdgeIdxVrefBit0 + 12'(b), got);
       check(got == exp, $sformatf("Vref bit %0d: got %h expected %h", b, got, exp));
     end
+
+    // Probe offsets from the Vref bit results, half of each window; lane 1 is
+    // outside the mask and keeps the broadcast value
+    ureg_write(SpaceEdge, EdgeIdxProbeOffset, 7);
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, ((1 << NumLanes) - 1) & ~2);
+    ureg_write(SpaceEdge, EdgeIdxControl, 32'h4);
+    for (int b = 0; b < NumBits; b++) begin
+      int expect_offset;
+      expect_offset = (b / LaneBits == 1) ? 7 : 12 - (b % 3);
+      ureg_read(SpaceEdge, EdgeIdxBitOffset0 + 12'(b), data);
+      check(data == expect_offset, $sformatf("bit %0d probe offset %0d expected %0d", b, data,
+                                             expect_offset));
+    end
+    ureg_read(SpaceEdge, EdgeIdxProbeOffset, data);
+    check(data == 12, $sformatf("probe offset reads bit 0's, %0d", data));
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, (1 << NumLanes) - 1);
+    ureg_write(SpaceEdge, EdgeIdxProbeOffset, 4);
+
     ureg_write(SpaceEdge, EdgeIdxVrefIndex, 32'h200);
     ureg_read(SpaceEdge, EdgeIdxVrefLane0, data);
     check(data == 0, "Vref results clear");
   endtask
 
-  // Tracking against a drifting read eye; the model keeps its own vote counts
-  task automatic test_tracking();
+  // Tracking against a drifting read eye; the model keeps its own vote counts.
+  // With per_bit every bit and lane has its own offset, and the pass writes
+  // the MPR entry and exit itself.
+  task automatic test_tracking(bit per_bit);
     int center [MaxBits];
     int gcenter [MaxLanes];
     int votes [MaxBits + MaxLanes];
     bit up [MaxBits + MaxLanes];
+    int offset [MaxBits + MaxLanes];
     int hyst;
     int probe;
     int gprobe;
     int lane_mask;
-    $display("[%0d] tracking", cycle);
+    logic [31:0] data;
+    $display("[%0d] tracking%s", cycle, per_bit ? " with per-bit offsets" : "");
     // Measured at the capture latency limit, without backpressure
     latency = 24;
     dce_backpressure = 0;
@@ -961,6 +1000,27 @@ module tb_cpt_patedge;
     ureg_write(SpaceEdge, EdgeIdxProbeOffset, probe);
     ureg_write(SpaceEdge, EdgeIdxGateOffset, gprobe);
     ureg_write(SpaceEdge, EdgeIdxLaneMask, lane_mask);
+    for (int d = 0; d < MaxBits + MaxLanes; d++) begin
+      offset[d] = (d >= NumBits) ? gprobe : probe;
+    end
+    if (per_bit) begin
+      for (int b = 0; b < NumBits; b++) begin
+        // The eye is 4 taps either side, so 3 to 5 still follows a drift of 3
+        offset[b] = $urandom_range(5, 3);
+        ureg_write(SpaceEdge, EdgeIdxBitOffset0 + 12'(b), offset[b]);
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        offset[NumBits+l] = $urandom_range(3, 1);
+        ureg_write(SpaceEdge, EdgeIdxLaneOffset0 + 12'(l), offset[NumBits+l]);
+      end
+      for (int d = 0; d < NumBits + NumLanes; d++) begin
+        ureg_read(SpaceEdge, (d >= NumBits) ? EdgeIdxLaneOffset0 + 12'(d - NumBits) :
+                                              EdgeIdxBitOffset0 + 12'(d), data);
+        check(data == offset[d], $sformatf("offset %0d reads %0d, wrote %0d", d, data, offset[d]));
+      end
+      ureg_write(SpaceEdge, EdgeIdxMprEntry, 32'h8000 | 32'h1234);
+      ureg_write(SpaceEdge, EdgeIdxMprExit, 32'h1230);
+    end
     for (int d = 0; d < MaxBits + MaxLanes; d++) begin
       votes[d] = 0;
       up[d] = 1'b0;
@@ -988,7 +1048,17 @@ module tb_cpt_patedge;
         gate_hi[l] = gcenter[l] - drift + 3;
       end
       prior = live;
+      req_log.delete();
       run_track();
+      if (per_bit) begin
+        check((req_log.size() == 6) && (req_log[0].op == DceMrs) && (req_log[0].mr == 3'd3) &&
+              (req_log[0].arg == 18'h1234) && (req_log[4].op == DceGrpMpr) &&
+              (req_log[5].op == DceMrs) && (req_log[5].arg == 18'h1230),
+              $sformatf("pass %0d: MPR entry, four groups, MPR exit (%0d requests)", pass_index,
+                        req_log.size()));
+      end else begin
+        check(req_log.size() == 4, $sformatf("pass %0d: four groups and no MRS", pass_index));
+      end
       for (int d = 0; d < NumBits + NumLanes; d++) begin
         bit is_gate;
         int idx;
@@ -1001,8 +1071,8 @@ module tb_cpt_patedge;
         is_gate = (d >= NumBits);
         idx = is_gate ? d - NumBits : d;
         code = is_gate ? prior.rd_gate[idx] : prior.rd_dq[idx];
-        lo_code = code - (is_gate ? gprobe : probe);
-        hi_code = code + (is_gate ? gprobe : probe);
+        lo_code = code - offset[d];
+        hi_code = code + offset[d];
         lo_code = (lo_code < 0) ? 0 : lo_code;
         hi_code = (hi_code > 63) ? 63 : hi_code;
         minus_ok = is_gate ? gate_pass(idx, lo_code) : rd_pass(idx, lo_code);
@@ -1043,6 +1113,9 @@ module tb_cpt_patedge;
       end
     end
     ureg_write(SpaceEdge, EdgeIdxLaneMask, (1 << NumLanes) - 1);
+    ureg_write(SpaceEdge, EdgeIdxMprEntry, 0);
+    ureg_write(SpaceEdge, EdgeIdxProbeOffset, 4);
+    ureg_write(SpaceEdge, EdgeIdxGateOffset, 4);
     $display("tracking pass: longest %0d cycles at capture latency 24", longest_track);
     latency = 16;
     dce_backpressure = 3;
@@ -1587,7 +1660,8 @@ module tb_cpt_patedge;
     test_write_eye(PatPrbs15);
     latency = 16;
     test_vref();
-    test_tracking();
+    test_tracking(1'b0);
+    test_tracking(1'b1);
     test_tick();
     test_no_descriptor();
     test_threshold();
