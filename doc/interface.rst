@@ -269,7 +269,10 @@ Its commands follow the DDR4 truth table: ``act_n`` low with the row on
 WE_n (MRS 000, REF 001, PRE and PREA 010 with ``address[10]`` 0 and 1, WR 100,
 RD 101). ``bg`` and ``ba`` carry the bank, or the mode register number for
 MRS with the value on ``address[13:0]``. Training reads and writes use row
-``TRAIN_ROW`` and column 0.
+``TRAIN_ROW``, and burst k of a group (k = 0 for the first) uses column 8 k on
+``address[9:0]``, so the reads of a group find the bursts that a write group
+of the same length stored. Burst 128 of a longer group wraps to column 0. MPR
+reads use column 0.
 
 During a training window the block refreshes at the grant and then every
 ``T_REFI`` cycles, precharging open banks first, except while the microcode's

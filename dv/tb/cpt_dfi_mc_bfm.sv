@@ -495,7 +495,9 @@ module cpt_dfi_mc_bfm
     end else if (!phymstr_ack_o && mstr_drain && ack_mode[mstr_kind] != AckWithhold &&
                  next >= ack_cycle(mstr_kind, mstr_start)) begin
       if (idle_settled(next)) mstr_ack_next = 1'b1;
-      else if (ack_mode[mstr_kind] != AckDelay && next == ack_cycle(mstr_kind, mstr_start)) begin
+      // An acknowledge in the cycle the request falls is ignored by the block
+      // anyway, so only the last-cycle grant needs the bus drained in time
+      else if (ack_mode[mstr_kind] == AckLastCycle && next == ack_cycle(mstr_kind, mstr_start)) begin
         fail("not drained in time for the programmed acknowledge cycle");
       end
     end

@@ -288,8 +288,11 @@ task automatic test_abort_restore();
   if (!trial_seen) tb_fail("no trial read Vref seen during the read eye");
   $display("[tb] abort %0d cycles into the job, trial Vref seen for %0d cycles, %0d codes differ", cycles - start,
            cycles - trial_at, codes_count_diff(current_codes(), pre_job));
+  // The restore after the abort may land while reads wait for their captures
+  u_phy.restore_allowance = 1;
   u_apb.write(RegCtrl, 32'h1);
   wait_job_causes(40000, "aborted read eye", causes, seen);
+  u_phy.restore_allowance = 0;
   if (!seen) return;
   finish_job(ReadEyeJob, StateFailed, WhyAbort, '0, "aborted read eye", causes);
   if (current_codes() != pre_job) tb_fail($sformatf("codes after the abort: %s", codes_diff(current_codes(), pre_job)));
