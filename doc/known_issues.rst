@@ -1,13 +1,29 @@
 Known issues
 ============
 
-Each line is a missing feature, a failing test, a missed target or a weakness
-that is known, with its reason.
+Each line is a missing feature, a failing test, a missed target, a check that
+is not run, or a weakness that is known, with its reason.
 
-Features not built yet
-----------------------
+Checks not run
+--------------
 
-* Layout is not yet run.
+* ``make pnr`` (layout, routing, DRC, timing at both corners after routing),
+  the equivalence check of the netlists, and the gate-level run of a
+  top-level test from X are not written yet. ``syn/config.mk`` and
+  ``syn/cpt_top.sdc`` are ready for the layout, and only a floorplan was
+  tried.
+* ``make coverage`` is not part of CI, because its Verilator builds of the
+  top-level testbench take about half an hour. Its last run measured 95.9% of
+  lines and 98.0% of branches with the unit tests and part of the top-level
+  list, and it failed on seven cover properties that no test reached:
+  ``GrantAtBound`` and ``Expired`` in the window handshake (their top-level
+  tests had not found the assembler output in that run),
+  ``RequestWaitsForRelease``, ``MoveDown_C`` of the tracking engine,
+  ``Full_C`` of the descriptor queue and ``EventInClearCycle`` of the
+  sequencer.
+* ``make synth`` checks hold on an ideal clock without wires, and reset
+  recovery and removal are not timed before placement. The RAM macro's
+  library has one corner, which is used for both.
 
 Control-flow checking
 ---------------------
@@ -15,97 +31,60 @@ Control-flow checking
 * Of 6,025 PC, stack and word upsets that alter control flow in
   ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
   the 95% target, but three PC upsets are detected late (83 to 410 cycles)
-  and six are missed. In most of
-  them the PC lands on a word of another block at the same body position.
-  A wrong CALL is caught only after the subroutine returns, and a wrong WAITE
-  for an event that never comes hangs the sequencer undetected because the
-  timer holds while waiting.
+  and six are missed. In most of them the PC lands on a word of another block
+  at the same body position. A wrong CALL is caught only after the
+  subroutine returns, and a wrong WAITE for an event that never comes hangs
+  the sequencer undetected because the timer holds while waiting.
 * A RET of another block at the right body position, a jump or return within
   one entry class and a call onto the recovery vector pass every check. The
   microcode document names the class limit, the other two are not named
   there.
 * The fault campaign injects no upsets into overlay code, redirects, loop
-  counters, flags, registers or the wait timer.
-
-Coverage
---------
-
-* ``make coverage`` fails because four cover properties are never hit in the
-  unit tests: ``AbortMidTrack_C``, ``MoveDown_C``, ``Full_C`` of the
-  descriptor queue and ``EventInClearCycle``. The top-level tests are not yet
-  part of the coverage run.
-* The ctx and seq unit testbenches fail under Verilator when flops start at
-  random values, because their reset is low from the declaration and gives no
-  falling edge at time zero. The coverage runs start flops at zero.
-
-Edge unit and pattern and compare
----------------------------------
-
-* A lane that is masked when a leveling or gate sweep starts and unmasked
-  while it runs is not cleared by that sweep, so its result can carry the
-  transition state of an earlier sweep. The unit test covers this case only
-  right after reset, where that state is the reset value.
-* The unit test never sends a descriptor in the cycle the descriptor queue
-  times out, so the head copy of the queue is not exercised for that case.
-  ``HeadCopy_A`` checks the copy against the entry array in every other case.
-
-Timing
-------
-
-* ``make synth`` checks hold on an ideal clock without wires, and reset
-  recovery and removal are not timed before placement.
-
-Training and tracking
----------------------
-
-* ``top_train_full``, ``top_train_full_ecc_off`` and ``top_train_write_eye``
-  fail: the write eye writes all 16 bursts of a point to column 0 of
-  ``TRAIN_ROW`` and reads that column back 16 times. A DRAM returns the last
-  burst to every read, so no lane finds a write window and the job ends with
-  reason 2. With one burst per point it trains, which is why the drift test
-  and ``top_train_write_eye_corner`` run with one burst.
-* ``top_track_drift`` misses both drift targets at capture latency 24 and
-  ``SETTLE`` 8: every tracking window lasts 204 or 205 cycles against 200, and
-  a read DQ code trails the truth by 3 taps right after a drift step against
-  2. The read DQ probe offset is taken from the smallest window over all
-  lanes, so a lane with a wider eye trails by two taps before its probes fail.
-* At the reset values of ``TRACK_INTERVAL`` (40,000) and
-  ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
-  40,000 cycles. The drift test programs an interval of 10,000.
-* Because the drift test trains with one burst per point, its sweeps are
-  shorter than ``T_REFI``, and refresh in the held modes is checked only in
-  the failing 16-burst runs.
+  counters, flags, registers or the wait timer, and runs one seed.
 
 Top-level tests
 ---------------
 
-* ``top_reset_each`` (and its copies in the other builds) fails: when
-  ``rst_ni`` falls inside a training or tracking window, the codes at the PHY
-  still differ from the committed ones on the third rising edge, and
-  ``dfi_phymstr_req_o`` is still high on the fourth. The codes are restored
-  and the request falls in the same cycle, after the fourth edge, where the
-  Resets section has the restore after the second edge and the block in
-  reset after the third, one cycle apart. Outside a window the block reset
-  passes, and ``top_reset_phy`` and ``top_reset_both`` pass.
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
   ECC, gets its words overwritten (with 0) where the microcode document says
   they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
   with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
-* ``top_meet_track_during_job`` fails in most seeds: with tracking enabled, a
-  tracking tick that falls during a leveling job is taken at the idle wait
-  right after the job, while the job's window is still being released. The
-  ``WREQ`` of the tracking job then raises a WINDOW error (class 8, PC of the
-  ``WREQ`` in ``job_track``), and the tick is lost. Where the release has
-  already ended at that idle wait, the tracking request follows at once and
-  the test passes.
-* ``top_abort_restore`` fails with seeds 5 to 7, so its lines in the builds
-  without the overlay or the ECC lane are known issues. The PHY model reports
-  a code change while a burst waits for its capture, which is the restore
-  after a detected error that the PHY training port section allows. The
-  model does not yet exempt that restore.
-* The top-level testbench compiles under Verilator, where ``apb_map``,
-  ``wl_basic``, ``patch_wl_mid``, ``patch_reject``, the reset tests with
-  ``+RESET_KIND=phy`` and ``both``, ``dfi_violation``, the ``meet_`` tests and
-  ``irq_causes`` pass. ``reset_each`` and ``meet_track_during_job`` stop there
-  at the first error of the cases above.
+* ``top_swap_back_to_back_track`` fails: with tracking enabled, the test
+  expects no window request and the DRAM out of MPR mode right after each
+  job, but the tracking pass that was pending during the job is now taken at
+  the idle wait that follows it, so its window is open when the test looks.
+  The test's expectation predates the rule that a request waits for a queued
+  release.
+* At the reset values of ``TRACK_INTERVAL`` (40,000) and
+  ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
+  40,000 cycles. ``top_track_drift`` programs an interval of 10,000 and says
+  so.
+* The PHY model reports any code change while a burst waits for its capture,
+  including the restore after a detected error that the specification
+  allows. Tests that provoke an error in a group (``top_abort_restore``,
+  ``top_refresh_hold_overrun``) switch that report off around the error.
+* The top-level testbench builds under Verilator, but the build of the whole
+  list takes about half an hour, and the list has only been run there in
+  part.
+
+Design
+------
+
+* A setting write accepted in the very cycle of a window release reaches the
+  controller with no settling time. Holding setting writes while a release is
+  at the head of the command queue would close this, but risks a deadlock
+  with a write queued behind it, and is not done.
+* A lane that is masked when a leveling or gate sweep starts and unmasked
+  while it runs is not cleared by that sweep, so its result can carry the
+  transition state of an earlier sweep.
+* A tracking tick and a command that end the same idle wait run the command,
+  and that tick is lost until the next interval.
+* The ROM holds 2,035 of its 2,048 words, so a larger ROM routine must come
+  from the patch overlay.
+* The unit test never sends a descriptor in the cycle the descriptor queue
+  times out, so the head copy of the queue is not exercised for that case.
+  ``HeadCopy_A`` checks the copy against the entry array in every other case.
+* The ctx and seq unit testbenches fail under Verilator when flops start at
+  random values, because their reset is low from the declaration and gives no
+  falling edge at time zero. The coverage runs start flops at zero.

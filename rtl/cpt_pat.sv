@@ -259,6 +259,32 @@ module cpt_pat
   assign wr_data_o = wr_data_q;
 
   // ---------------------------------------------------------------------------
+  // Capture register
+  // ---------------------------------------------------------------------------
+
+  // The capture port is registered before the compare, because the advance of
+  // the expected-data state fans out from cap_valid_i to every PRBS flop and
+  // would otherwise sit behind the port's input delay
+  logic                               cap_valid_q;
+  logic [BurstBeats-1:0][MaxBits-1:0] cap_data_q;
+  logic [MaxLanes-1:0]                cap_gate_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cap_valid_q <= 1'b0;
+    end else begin
+      cap_valid_q <= cap_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cap_valid_i) begin
+      cap_data_q <= cap_data_i;
+      cap_gate_q <= cap_gate_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Descriptor queue
   // ---------------------------------------------------------------------------
 
@@ -268,7 +294,7 @@ module cpt_pat
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .desc_i         (desc_i),
-    .cap_valid_i    (cap_valid_i),
+    .cap_valid_i    (cap_valid_q),
     .timeout_i      (timeout_q),
     .err_i          (err_i.valid),
     .head_o         (head),
@@ -355,7 +381,7 @@ module cpt_pat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cmp_state_q <= '0;
-    end else if (cap_valid_i && cmp_advance) begin
+    end else if (cap_valid_q && cmp_advance) begin
       cmp_state_q <= cmp_state_next;
     end
   end
@@ -373,9 +399,9 @@ module cpt_pat
     .kind_i      (head.kind),
     .first_i     (head.first),
     .last_i      (head.last),
-    .data_i      (cap_data_i),
+    .data_i      (cap_data_q),
     .expect_i    (cmp_expect),
-    .gate_i      (cap_gate_i),
+    .gate_i      (cap_gate_q),
     .threshold_i (threshold_q),
     .drop_i      (err_i.valid),
     .result_o    (result)
