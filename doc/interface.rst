@@ -13,14 +13,14 @@ to the 1,600 MHz DDR4-3200 clock). A "cycle" is one ``clk_i`` cycle.
 Build parameters
 ----------------
 
-==============  =======  ====================================================
-Parameter       Default  Meaning
-==============  =======  ====================================================
-``PatchEnable`` 1        Keep the overlay banks, the redirect CAM and the
-                         patch manager.
-``EccEnable``   1        Keep the fifth (ECC) lane. ``NumLanes`` is 5 or 4 and
-                         ``NumBits`` is 8 × ``NumLanes``.
-==============  =======  ====================================================
+===============  =======  ====================================================
+Parameter        Default  Meaning
+===============  =======  ====================================================
+``PatchEnable``  1        Keep the overlay banks, the redirect CAM and the
+                          patch manager.
+``EccEnable``    1        Keep the fifth (ECC) lane. ``NumLanes`` is 5 or 4 and
+                          ``NumBits`` is 8 × ``NumLanes``.
+===============  =======  ====================================================
 
 In a build without the patch manager, a fetch from overlay space reads an
 illegal word (class ILLEGAL), reads of the patch window return zero and writes
@@ -222,13 +222,13 @@ Windows
 
 The block borrows the bus in windows of three kinds.
 
-========  =========================================================  ===========================
-Kind      Handshake                                                  Allowed inside
-========  =========================================================  ===========================
-Training  ``dfi_phymstr_req_o`` with type 3, state_sel 0, cs_state 1  DRAM commands, setting writes
-Tracking  ``dfi_phymstr_req_o`` with type 0, state_sel 0, cs_state 1  DRAM commands, setting writes
-Update    ``dfi_phyupd_req_o`` with type 0                            Setting writes only
-========  =========================================================  ===========================
+========  ===========================================================  ==============================
+Kind      Handshake                                                    Allowed inside
+========  ===========================================================  ==============================
+Training  ``dfi_phymstr_req_o`` with type 3, state_sel 0, cs_state 1    DRAM commands, setting writes
+Tracking  ``dfi_phymstr_req_o`` with type 0, state_sel 0, cs_state 1    DRAM commands, setting writes
+Update    ``dfi_phyupd_req_o`` with type 0                              Setting writes only
+========  ===========================================================  ==============================
 
 A request rises when the microcode executes ``WREQ`` and stays high until the
 acknowledge is seen or until the request's grant bound expires. The bound is
@@ -379,29 +379,29 @@ clears both and the stack.
 Control-flow checks
 ~~~~~~~~~~~~~~~~~~~
 
-=====  ===========  =========================================================  ===============================================
-Class  Name         Detected                                                   When
-=====  ===========  =========================================================  ===============================================
-1      SIGNATURE    s differs from S on block entry                            Compared at SIGS, 3 cycles after the branch executes; raised 1 cycle later
+=====  ===========  ===========================================================  ==========================================================================
+Class  Name         Detected                                                     When
+=====  ===========  ===========================================================  ==========================================================================
+1      SIGNATURE    s differs from S on block entry                              Compared at SIGS, 3 cycles after the branch executes; raised 1 cycle later
 2      ENTER_EXIT   A header word inside a body, a body word where a header is   When the word is decoded
                     due, header words out of order
-3      BLOCK_LEN    Body count differs from L at the block end, or at a           At the block end or the redirect
+3      BLOCK_LEN    Body count differs from L at the block end, or at a          At the block end or the redirect
                     mid-block redirect the count differs from the entry's block
                     offset or Sreg differs from its source signature
-4      TIMEOUT      No signature check for ``CFC_TIMEOUT`` counted cycles         When the count reaches the bound
+4      TIMEOUT      No signature check for ``CFC_TIMEOUT`` counted cycles        When the count reaches the bound
 5      STACK        Call or signature stack overflow or underflow, or a depth    At CALL or RET, or any cycle
                     mismatch between the two
-6      PARITY       Bad word parity                                            At decode
+6      PARITY       Bad word parity                                              At decode
 7      ILLEGAL      Undefined opcode, or a fetch outside the ROM and the active  At decode
                     overlay
-8      WINDOW       A setting write or DRAM command without a window that       At execute
+8      WINDOW       A setting write or DRAM command without a window that        At execute
                     allows it, or more than 16 write-buffer entries (results,
                     status and interrupt causes together) in one block
-9      CAPTURE      Capture without a command, or capture timeout              When seen
-10     DFI          Controller command while the block owns the bus             When seen
-11     REFRESH      Ninth owed refresh                                        When seen
-12     ABORT        Firmware wrote ``CTRL.ABORT``                              When written
-=====  ===========  =========================================================  ===============================================
+9      CAPTURE      Capture without a command, or capture timeout                When seen
+10     DFI          Controller command while the block owns the bus              When seen
+11     REFRESH      Ninth owed refresh When seen
+12     ABORT        Firmware wrote ``CTRL.ABORT``                                When written
+=====  ===========  ===========================================================  ==========================================================================
 
 The timeout counter restarts at every signature check and holds while a
 waiting instruction waits and while the sequencer stalls on another unit.

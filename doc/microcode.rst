@@ -67,7 +67,7 @@ Form                                              Meaning
 ``.include "file"``                               Searched beside the source, in ``-I`` folders and
                                                   in ``ucode/``
 ``.export label, ...``                            Put the label's address in ``cpt_ucode_pkg``
-``.rept NAME, first, count`` ... ``.endr``          Repeat the lines between, with the whole word
+``.rept NAME, first, count`` ... ``.endr``        Repeat the lines between, with the whole word
                                                   ``NAME`` replaced by first, first + 1 and so on
                                                   (no labels inside, no nesting)
 ``.redirect ROM_LABEL[+k] -> LABEL``              Patch only, see below

@@ -32,34 +32,33 @@ edge.
 Exclusions are listed in ``dv/coverage/exclusions``, one per line with its
 reason, and the report prints how many points each one removed.
 
-=======================  ========  ===========================================
-File                     Selector  Reason
-=======================  ========  ===========================================
-``rtl/cpt_ucode_rom.sv`` ``case``  One case item per ROM word of the table the
-                                   assembler writes. The assembler's tests
-                                   check the table against its image.
-=======================  ========  ===========================================
+========================  ========  ===========================================
+File                      Selector  Reason
+========================  ========  ===========================================
+``rtl/cpt_ucode_rom.sv``  ``case``  One case item per ROM word of the table the
+                                    assembler writes. The assembler's tests
+                                    check the table against its image.
+========================  ========  ===========================================
 
-Measured with ``make coverage`` on the unit test list (18 tests, the
-top-level list does not exist yet):
+Measured with ``make coverage`` on the unit list and the top-level list, in a
+run in which most top-level tests did not find the assembler's output and
+stopped early (the runner now passes it to every test):
 
-===================  ==================  ==================
-Scope                Lines               Branches
-===================  ==================  ==================
-RTL total            1440 / 1576 (91.4%) 717 / 738 (97.2%)
-``cpt_ctx.sv``       21 / 39 (53.8%)     28 / 28 (100%)
-``cpt_seq_decode``   105 / 179 (58.7%)   38 / 46 (82.6%)
-``cpt_pat_prbs``     6 / 14 (42.9%)      4 / 4 (100%)
-``cpt_top.sv``       0 / 11 (0%)         none
-===================  ==================  ==================
+===================  ===================  ==================
+Scope                Lines                Branches
+===================  ===================  ==================
+RTL total            1550 / 1617 (95.9%)  751 / 766 (98.0%)
+===================  ===================  ==================
 
-Of the 50 cover properties, 46 were hit. ``AbortMidTrack_C``
-(``cpt_edge_point``), ``MoveDown_C`` (``cpt_edge_track``), ``Full_C``
-(``cpt_pat_queue``) and ``EventInClearCycle`` (``cpt_seq_exec``) were not, so
-the target fails. The top-level testbench was not part of the run. The
-parameter sets are those of the unit list, and the census covers the default
-build (``PatchEnable`` = 1, ``EccEnable`` = 1) only, so generate branches of
-the other builds count only where a unit test builds them.
+Of the 59 cover properties, 52 were hit. ``GrantAtBound`` and ``Expired``
+(``cpt_dce_win``, reached only by the top-level grant tests that stopped
+early), ``RequestWaitsForRelease``, ``MoveDown_C`` (``cpt_edge_track``),
+``Full_C`` (``cpt_pat_queue``) and ``EventInClearCycle`` (``cpt_seq_exec``)
+were not, so the target fails. The census covers the default build
+(``PatchEnable`` = 1, ``EccEnable`` = 1) only, so generate branches of the
+other builds count only where a test builds them. ``make coverage`` is not
+part of CI because its Verilator builds of the top-level testbench take about
+half an hour.
 
 Formal proofs
 -------------
@@ -75,35 +74,35 @@ unit's state to the model, because the induction needs them. The ``cover``
 task shows that the interesting cases are reachable, so the proofs are not
 vacuous.
 
-============  =====================================================  =========================
-Harness       Property                                               Unit assertions
-============  =====================================================  =========================
-``wbuf``      Every committed write-buffer entry leaves exactly      ``WbDrainWhenDue``,
-              once, in order, with its kind, address and data, one  ``WbEntryKept``
-              per cycle while any is committed. An error drops
-              exactly the uncommitted entries, and no entry leaves
-              before its checkpoint. The fill never passes 16.
-``dce_win``   The block owns the command port only while its         ``OwnOnlyAfterAck``,
-              PHY-master request and the controller's ack are high   ``PendingBoundLive``,
-              (given a controller that raises an ack only on a
-              request and holds it while the request is up).
-              A request rises only with both acks low and is held    ``ExpireDone``
-              until its ack or the bound. ``win_done`` follows a
-              request within bound + 1 cycles.
-``pat_queue`` At four entries, captures pop the descriptors in       ``ErrDiscardsAll_A``,
-              order, each exactly once, and a push is refused only   ``PopInOrder_A``
-              when full without a pop. The time-out fires exactly
-              when the head has waited past the limit. After an
-              error every descriptor still due is discarded.
-``cfc_sig``   The signature stack depth follows calls, returns and   ``PushClears``,
-              vectors. A return restores the (Sreg, Areg) pair of    ``PopRestores``
-              its call, and overflow, underflow and a depth that
-              differs from the sequencer's raise the stack error.
-``patch``     The active overlay bank is never written and serves    ``NoBankWriteLocked``,
-              fetches only. The active CAM bank keeps its entries.   ``HeaderFrozenLocked``,
-              While the shadow is locked no bank, CAM or header      ``SwapAtSafePoint``,
-              write lands. A swap happens only at a safe point.      ``ActiveBankKept``
-============  =====================================================  =========================
+==============================================================  ====================================================================  =========================
+Harness                                                         Property                                                              Unit assertions
+==============================================================  ====================================================================  =========================
+``wbuf``                                                        Every committed write-buffer entry leaves exactly                     ``WbDrainWhenDue``,
+                                                                once, in order, with its kind, address and data, one ``WbEntryKept``
+                                                                per cycle while any is committed. An error drops
+                                                                exactly the uncommitted entries, and no entry leaves
+                                                                before its checkpoint. The fill never passes 16.
+``dce_win``                                                     The block owns the command port only while its                        ``OwnOnlyAfterAck``,
+                                                                PHY-master request and the controller's ack are high                  ``PendingBoundLive``,
+                                                                (given a controller that raises an ack only on a
+                                                                request and holds it while the request is up).
+                                                                A request rises only with both acks low and is held                   ``ExpireDone``
+                                                                until its ack or the bound. ``win_done`` follows a
+                                                                request within bound + 1 cycles.
+``pat_queue`` At four entries, captures pop the descriptors in                                                                        ``ErrDiscardsAll_A``,
+                                                                order, each exactly once, and a push is refused only                  ``PopInOrder_A``
+                                                                when full without a pop. The time-out fires exactly
+                                                                when the head has waited past the limit. After an
+                                                                error every descriptor still due is discarded.
+``cfc_sig``                                                     The signature stack depth follows calls, returns and                  ``PushClears``,
+                                                                vectors. A return restores the (Sreg, Areg) pair of                   ``PopRestores``
+                                                                its call, and overflow, underflow and a depth that
+                                                                differs from the sequencer's raise the stack error.
+``patch``                                                       The active overlay bank is never written and serves                   ``NoBankWriteLocked``,
+                                                                fetches only. The active CAM bank keeps its entries.                  ``HeaderFrozenLocked``,
+                                                                While the shadow is locked no bank, CAM or header                     ``SwapAtSafePoint``,
+                                                                write lands. A swap happens only at a safe point.                     ``ActiveBankKept``
+==============================================================  ====================================================================  =========================
 
 The unit assertions state the same rules in the terms of each unit and run in
 every simulation. The harnesses read the RTL with ``SYNTHESIS`` defined, which
@@ -111,15 +110,15 @@ removes the concurrent assertions, and use immediate assertions instead.
 
 Measured with ``make formal`` (five harnesses, ten tasks, four at a time):
 
-============  ==========  =============  ===========
-Harness       Prove       Cover depth    Status
-============  ==========  =============  ===========
-``wbuf``      k = 8       24             PASS
-``dce_win``   k = 8       24             PASS
-``pat_queue`` k = 8       24             PASS
-``cfc_sig``   k = 8       24             PASS
-``patch``     k = 8       48             PASS
-============  ==========  =============  ===========
+=============  ==========  =============  ===========
+Harness        Prove       Cover depth    Status
+=============  ==========  =============  ===========
+``wbuf``       k = 8       24             PASS
+``dce_win``    k = 8       24             PASS
+``pat_queue``  k = 8       24             PASS
+``cfc_sig``    k = 8       24             PASS
+``patch``      k = 8       48             PASS
+=============  ==========  =============  ===========
 
 The whole target took about 5.5 minutes on 8 cores. The ``pat_queue`` proof
 takes about 5 minutes of that and the ``patch`` cover about 4.5, because a
@@ -179,16 +178,16 @@ testbench forces the flipped value in the second half of the cycle and
 releases it before the next edge. A register keeps the forced value until its
 next update, so this acts exactly like an upset of the flop.
 
-=================  ==========================================  ==========================
-Site               Signal                                      Bits
-=================  ==========================================  ==========================
-PC                 ``u_seq.u_fetch.fetch_pc_q``                12
-Call stack         ``u_seq.u_exec.u_stack.entries_q``          One of the live entries
-                                                               (below the call depth), 12
-Fetched word       The ROM data port of the sequencer (a net,  32
-                   forced through the next clock edge)
-Signature register ``u_cfc.u_sig.sreg_q``                      16
-=================  ==========================================  ==========================
+==================  ==========================================  ==========================
+Site                Signal                                      Bits
+==================  ==========================================  ==========================
+PC                  ``u_seq.u_fetch.fetch_pc_q``                12
+Call stack          ``u_seq.u_exec.u_stack.entries_q``          One of the live entries
+                                                                (below the call depth), 12
+Fetched word        The ROM data port of the sequencer (a net,  32
+                    forced through the next clock edge)
+Signature register  ``u_cfc.u_sig.sreg_q``                      16
+==================  ==========================================  ==========================
 
 The assertions of ``cpt_cfc_sig`` (``PushClears`` and ``PopRestores`` fired)
 report an upset of ``sreg_q`` themselves, so the assertions of that instance
@@ -340,46 +339,36 @@ test list. Every full-training run uses the reset timing registers (``T_REFI``
 ============================  ============================  ===================  ========================
 Target                        Test                          Measured             Result
 ============================  ============================  ===================  ========================
-Full training of five lanes   ``top_train_full`` (16        201,955 cycles from  Within the budget, but
-below 2,000,000 cycles        bursts, capture latency 24,   the ``CMD`` write    the job fails at the
-                              ``SETTLE`` 8)                 to the interrupt     write eye
-Same, four lanes              ``top_train_full_ecc_off``    201,876 cycles       Same as above
-Same, one burst per point     ``top_train_full_one_burst``  96,236 cycles        Every result within
-                                                                                 tolerance
-Trained centers within two    ``top_track_drift``           3 taps (read DQ of   Missed
-taps under drift                                            bit 19)
-Tracking window below 200     ``top_track_drift``           205 cycles           Missed
-cycles at latency 24 and
+Full training of five lanes   ``top_train_full`` (16        200,168 cycles from  Met, every result
+below 2,000,000 cycles        bursts, capture latency 24,   the ``CMD`` write    within tolerance
+                              ``SETTLE`` 8)                 to the interrupt
+Same, four lanes              ``top_train_full_ecc_off``    199,999 cycles       Met
+Same, one burst per point     ``top_train_full_one_burst``  93,942 cycles        Met
+Trained centers within two    ``top_track_drift``           2 taps               Met
+taps under drift
+Tracking window below 200     ``top_track_drift``           190 cycles (189 in   Met
+cycles at latency 24 and                                    ``WIN_LEN_LAST``)
 ``SETTLE`` 8
 ============================  ============================  ===================  ========================
 
-The full training with 16 bursts per point fails because the write eye writes
-all 16 bursts of a point to column 0 of ``TRAIN_ROW`` and then reads that
-column 16 times. The rank model keeps one burst per column, as a DRAM does, so
-15 of the 16 compares fail at every tap and the job ends with reason 2. The
-cycle count therefore lacks the repeat pass of the write eye and its
-centering, about 6,500 cycles. With one burst per point every stage trains to
-the truth, including the corner case of ``top_train_write_eye_corner``.
-
-In ``top_train_full`` the held modes lasted past ``T_REFI`` (write leveling
-5,490 cycles, MPR 4,386, VrefDQ training 6,509), the block issued 65
-refreshes, no refresh came in a held mode and the longest gap between
-refreshes while the block owned the bus was 7,003 cycles against nine
+Burst k of a training group uses column 8k of ``TRAIN_ROW``, so the 16 reads
+of a write-eye point find the 16 bursts that its writes stored. In
+``top_train_full`` the held modes lasted past ``T_REFI`` (write leveling
+5,428 cycles, MPR 4,324, VrefDQ training 6,447), the block issued 65
+refreshes, no refresh came in a held mode, and the longest gap between
+refreshes while the block owned the bus was 7,117 cycles against nine
 ``T_REFI`` (28,080). The controller model checked its first command after
 every release against the block's last REF, PRE, MRS, WR and RD.
 
-The drift test trains with one burst per point because of the write-eye
-failure, then programs ``TRACK_INTERVAL`` 10,000 and leaves the other tracking
-registers at their reset values. Every lane's read DQS timing then drifts by one
-tap per 40,000 cycles (even lanes up, odd lanes down) for 480,000 cycles. We
-compare the codes with the truth in every cycle outside a window, and again
-after each window. Probe codes inside a window are not compared. With seed 3
-a read DQ code trailed its truth by 3 taps right after a drift step, in both
-samplings. The read DQ probe offset comes from the smallest read window over
-all lanes, so a lane with a wider eye trails by two taps before its probes
-fail, and the next step of the truth comes before the move. Every tracking
-window lasted 204 or 205 cycles. A run at the reset ``TRACK_INTERVAL`` of
-40,000 (seed 2, outside the test list) ended 11 taps behind, because with a
+The drift test trains, then programs ``TRACK_INTERVAL`` 10,000 and leaves the
+other tracking registers at their reset values. Every lane's read DQS timing
+then drifts by one tap per 40,000 cycles (even lanes up, odd lanes down) for
+480,000 cycles. We compare the codes with the truth in every cycle outside a
+window, and again after each window. Probe codes inside a window are not
+compared. The worst deviation was 2 taps over 48 windows, none skipped. The
+tracking probes use each bit's own offset, half its trained read window, so a
+bit with a wide eye follows as closely as one with a narrow eye. A run at the
+reset ``TRACK_INTERVAL`` of 40,000 ended 11 taps behind, because with a
 hysteresis of 2 tracking cannot move one tap per interval.
 
 The other tests of the group check the following cases.
@@ -391,7 +380,7 @@ Test                             Case and figures
 ``top_train_jobs_corner``        In the corner run lane 0's read eyes and gate open at tap 0 and the
                                  last lane's read eyes at the last tap, and 16 flagged windows were
                                  centered from their clipped bounds.
-``top_train_write_eye``,         Commands 1 to 4. The 16-burst run fails as above. The corner run
+``top_train_write_eye``,         Commands 1 to 4 with 16 bursts per point. The corner run
 ``top_train_write_eye_corner``   uses one burst per point and checks the flagged write eyes.
 ``top_track_grant_withheld``,    The controller withholds every tracking grant, or raises it in the
 ``top_track_grant_at_bound``     cycle the request falls. 10 requests in 40,000 cycles, all skipped
