@@ -8,24 +8,24 @@
 module cpt_cfc
   import cpt_pkg::*;
 #(
-  parameter bit PatchEnable = 1'b1
+    parameter bit PatchEnable = 1'b1
 ) (
-  input  logic      clk_i,
-  input  logic      rst_ni,
-  input  cfc_cfg_t  cfg_i,
-  input  cfc_word_t word_i,
-  input  cfc_exec_t exec_i,
-  input  logic      cap_err_i,
-  input  logic      dfi_err_i,
-  input  logic      ref_err_i,
-  input  logic      win_err_i,
-  input  logic      abort_i,
-  output err_t      err_o,
-  output logic      chkpt_o,
-  output logic      in_patched_o,
-  output cfc_stat_t stat_o,
-  input  ureg_req_t ureg_req_i,
-  output ureg_rsp_t ureg_rsp_o
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  cfc_cfg_t  cfg_i,
+    input  cfc_word_t word_i,
+    input  cfc_exec_t exec_i,
+    input  logic      cap_err_i,
+    input  logic      dfi_err_i,
+    input  logic      ref_err_i,
+    input  logic      win_err_i,
+    input  logic      abort_i,
+    output err_t      err_o,
+    output logic      chkpt_o,
+    output logic      in_patched_o,
+    output cfc_stat_t stat_o,
+    input  ureg_req_t ureg_req_i,
+    output ureg_rsp_t ureg_rsp_o
 );
 
   `include "cpt_assert.svh"
@@ -185,23 +185,23 @@ module cpt_cfc
   assign sig_fail = take_sig && !sig_match;
 
   cpt_cfc_sig u_sig (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .clear_i     (exec_i.vector || err_o.valid),
-    .check_i     (checking),
-    .dist_valid_i(take_dist),
-    .dist_i      (hdr.value),
-    .sig_valid_i (take_sig),
-    .sig_i       (hdr.value),
-    .adj_valid_i (take_adj),
-    .adj_i       (hdr.value),
-    .call_i      (exec_i.call),
-    .ret_i       (exec_i.ret),
-    .depth_i     (exec_i.depth),
-    .sig_match_o (sig_match),
-    .sreg_o      (sreg),
-    .stack_err_o (stack_err),
-    .depth_o     (depth)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (exec_i.vector || err_o.valid),
+      .check_i     (checking),
+      .dist_valid_i(take_dist),
+      .dist_i      (hdr.value),
+      .sig_valid_i (take_sig),
+      .sig_i       (hdr.value),
+      .adj_valid_i (take_adj),
+      .adj_i       (hdr.value),
+      .call_i      (exec_i.call),
+      .ret_i       (exec_i.ret),
+      .depth_i     (exec_i.depth),
+      .sig_match_o (sig_match),
+      .sreg_o      (sreg),
+      .stack_err_o (stack_err),
+      .depth_o     (depth)
   );
 
   // Block timeout; a HALT stops the count until the next block
@@ -262,18 +262,18 @@ module cpt_cfc
   end
 
   cpt_cfc_log u_log (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .src_i       (src),
-    .word_pc_i   (word_i.pc),
-    .exec_pc_i   (exec_i.pc),
-    .job_done_i  (job_done_q),
-    .in_patched_i(patched_q),
-    .fire_o      (fire),
-    .err_o       (err_o),
-    .stat_o      (stat_o),
-    .ureg_req_i  (ureg_req_i),
-    .ureg_rsp_o  (ureg_rsp_o)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .src_i       (src),
+      .word_pc_i   (word_i.pc),
+      .exec_pc_i   (exec_i.pc),
+      .job_done_i  (job_done_q),
+      .in_patched_i(patched_q),
+      .fire_o      (fire),
+      .err_o       (err_o),
+      .stat_o      (stat_o),
+      .ureg_req_i  (ureg_req_i),
+      .ureg_rsp_o  (ureg_rsp_o)
   );
 
   // Checkpoints

@@ -7,18 +7,18 @@
 module cpt_cfc_log
   import cpt_pkg::*;
 (
-  input  logic                          clk_i,
-  input  logic                          rst_ni,
-  input  logic      [NumErrClasses-1:0] src_i,
-  input  logic      [          PcW-1:0] word_pc_i,
-  input  logic      [          PcW-1:0] exec_pc_i,
-  input  logic                          job_done_i,
-  input  logic                          in_patched_i,
-  output logic                          fire_o,
-  output err_t                          err_o,
-  output cfc_stat_t                     stat_o,
-  input  ureg_req_t                     ureg_req_i,
-  output ureg_rsp_t                     ureg_rsp_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic      [NumErrClasses-1:0] src_i,
+    input  logic      [          PcW-1:0] word_pc_i,
+    input  logic      [          PcW-1:0] exec_pc_i,
+    input  logic                          job_done_i,
+    input  logic                          in_patched_i,
+    output logic                          fire_o,
+    output err_t                          err_o,
+    output cfc_stat_t                     stat_o,
+    input  ureg_req_t                     ureg_req_i,
+    output ureg_rsp_t                     ureg_rsp_o
 );
 
   `include "cpt_assert.svh"

@@ -3,23 +3,23 @@
 module cpt_cfc_sig
   import cpt_pkg::*;
 (
-  input  logic              clk_i,
-  input  logic              rst_ni,
-  input  logic              clear_i,
-  input  logic              check_i,
-  input  logic              dist_valid_i,
-  input  logic [  SigW-1:0] dist_i,
-  input  logic              sig_valid_i,
-  input  logic [  SigW-1:0] sig_i,
-  input  logic              adj_valid_i,
-  input  logic [  SigW-1:0] adj_i,
-  input  logic              call_i,
-  input  logic              ret_i,
-  input  logic [DepthW-1:0] depth_i,
-  output logic              sig_match_o,
-  output logic [  SigW-1:0] sreg_o,
-  output logic              stack_err_o,
-  output logic [DepthW-1:0] depth_o
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic              clear_i,
+    input  logic              check_i,
+    input  logic              dist_valid_i,
+    input  logic [  SigW-1:0] dist_i,
+    input  logic              sig_valid_i,
+    input  logic [  SigW-1:0] sig_i,
+    input  logic              adj_valid_i,
+    input  logic [  SigW-1:0] adj_i,
+    input  logic              call_i,
+    input  logic              ret_i,
+    input  logic [DepthW-1:0] depth_i,
+    output logic              sig_match_o,
+    output logic [  SigW-1:0] sreg_o,
+    output logic              stack_err_o,
+    output logic [DepthW-1:0] depth_o
 );
 
   `include "cpt_assert.svh"
@@ -125,9 +125,8 @@ module cpt_cfc_sig
   `CPT_ASSERT(CallRetExclusive, !(call_i && ret_i))
   `CPT_ASSERT(HeaderOneAtATime, $onehot0({dist_valid_i, sig_valid_i, adj_valid_i}))
   `CPT_ASSERT(PushClears, push |=> sreg_q == '0 && areg_q == '0 && depth_q == $past(depth_q) + 1'b1)
-  `CPT_ASSERT(PopRestores,
-              pop |=> sreg_q == $past(top_pair.sig) && areg_q == $past(top_pair.adj) &&
-              depth_q == $past(depth_q) - 1'b1)
+  `CPT_ASSERT(PopRestores, pop |=> sreg_q == $past(top_pair.sig) && areg_q == $past(top_pair.adj)
+                           && depth_q == $past(depth_q) - 1'b1)
   `CPT_ASSERT_KNOWN(DepthKnown, depth_q)
   `CPT_COVER(StackFull, depth_q == DepthFull)
   `CPT_COVER(StackOverflow, check_i && overflow)

@@ -9,52 +9,52 @@
 module cpt_ctx
   import cpt_pkg::*;
 #(
-  parameter int unsigned NumLanes = MaxLanes,
-  localparam int unsigned NumBits = NumLanes * LaneBits
+    parameter  int unsigned NumLanes = MaxLanes,
+    localparam int unsigned NumBits  = NumLanes * LaneBits
 ) (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             phy_rst_ni,
-  input  logic             blk_iso_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic phy_rst_ni,
+    input logic blk_iso_i,
 
-  // Setting writes
-  input  phy_wr_t          seq_wr_i,
-  input  phy_wr_t          edge_wr_i,
-  output logic             wr_ready_o,
-  input  logic             set_ok_i,
-  input  logic             bursts_busy_i,
+    // Setting writes
+    input  phy_wr_t seq_wr_i,
+    input  phy_wr_t edge_wr_i,
+    output logic    wr_ready_o,
+    input  logic    set_ok_i,
+    input  logic    bursts_busy_i,
 
-  // Commit and restore
-  input  logic             chkpt_i,
-  input  logic             commit_arm_i,
-  input  err_t             err_i,
-  output phy_set_t         live_o,
-  output logic             dirty_o,
-  output logic             set_change_o,
-  output logic             win_err_o,
+    // Commit and restore
+    input  logic     chkpt_i,
+    input  logic     commit_arm_i,
+    input  err_t     err_i,
+    output phy_set_t live_o,
+    output logic     dirty_o,
+    output logic     set_change_o,
+    output logic     win_err_o,
 
-  // Unit registers
-  input  ureg_req_t        ureg_req_i,
-  output ureg_rsp_t        ureg_rsp_o,
+    // Unit registers
+    input  ureg_req_t ureg_req_i,
+    output ureg_rsp_t ureg_rsp_o,
 
-  // Write buffer
-  input  wb_wr_t           wb_wr_i,
-  output logic             wb_wr_ready_o,
-  input  wb_rd_t           wb_rd_i,
-  output ureg_rsp_t        wb_rd_rsp_o,
-  output logic             wb_empty_o,
-  output stat_wr_t         stat_wr_o,
+    // Write buffer
+    input  wb_wr_t    wb_wr_i,
+    output logic      wb_wr_ready_o,
+    input  wb_rd_t    wb_rd_i,
+    output ureg_rsp_t wb_rd_rsp_o,
+    output logic      wb_empty_o,
+    output stat_wr_t  stat_wr_o,
 
-  // APB result window
-  input  sub_req_t         res_req_i,
-  output sub_rsp_t         res_rsp_o,
+    // APB result window
+    input  sub_req_t res_req_i,
+    output sub_rsp_t res_rsp_o,
 
-  // Result RAM
-  output logic             ram_en_o,
-  output logic             ram_we_o,
-  output logic [ResAw-1:0] ram_addr_o,
-  output logic [31:0]      ram_wdata_o,
-  input  logic [31:0]      ram_rdata_i
+    // Result RAM
+    output logic             ram_en_o,
+    output logic             ram_we_o,
+    output logic [ResAw-1:0] ram_addr_o,
+    output logic [     31:0] ram_wdata_o,
+    input  logic [     31:0] ram_rdata_i
 );
 
   localparam int unsigned NumCodes = 2 * MaxBits + 3 * MaxLanes;
@@ -73,7 +73,7 @@ module cpt_ctx
       mask.wr_dq[b] = 1'b1;
     end
     for (int unsigned l = 0; l < NumLanes; l++) begin
-      mask.wr_dqs[l] = 1'b1;
+      mask.wr_dqs[l]  = 1'b1;
       mask.rd_gate[l] = 1'b1;
       mask.rd_vref[l] = 1'b1;
     end
@@ -189,7 +189,7 @@ module cpt_ctx
   ureg_rsp_t   ureg_rsp_q;
 
   assign ureg_index = phy_index_t'(ureg_req_i.addr.index);
-  assign live_set = phy_set_t'(live_q);
+  assign live_set   = phy_set_t'(live_q);
 
   always_comb begin
     ureg_code = '0;
@@ -244,23 +244,23 @@ module cpt_ctx
   // Write buffer and RAM port
 
   cpt_ctx_wbuf u_wbuf (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .commit_i      (chkpt_i),
-    .drop_i        (err_i.valid),
-    .wb_wr_i       (wb_wr_i),
-    .wb_wr_ready_o (wb_wr_ready_o),
-    .wb_rd_i       (wb_rd_i),
-    .wb_rd_rsp_o   (wb_rd_rsp_o),
-    .wb_empty_o    (wb_empty_o),
-    .stat_wr_o     (stat_wr_o),
-    .res_req_i     (res_req_i),
-    .res_rsp_o     (res_rsp_o),
-    .ram_en_o      (ram_en_o),
-    .ram_we_o      (ram_we_o),
-    .ram_addr_o    (ram_addr_o),
-    .ram_wdata_o   (ram_wdata_o),
-    .ram_rdata_i   (ram_rdata_i)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .commit_i     (chkpt_i),
+      .drop_i       (err_i.valid),
+      .wb_wr_i      (wb_wr_i),
+      .wb_wr_ready_o(wb_wr_ready_o),
+      .wb_rd_i      (wb_rd_i),
+      .wb_rd_rsp_o  (wb_rd_rsp_o),
+      .wb_empty_o   (wb_empty_o),
+      .stat_wr_o    (stat_wr_o),
+      .res_req_i    (res_req_i),
+      .res_rsp_o    (res_rsp_o),
+      .ram_en_o     (ram_en_o),
+      .ram_we_o     (ram_we_o),
+      .ram_addr_o   (ram_addr_o),
+      .ram_wdata_o  (ram_wdata_o),
+      .ram_rdata_i  (ram_rdata_i)
   );
 
   // Assertions
@@ -268,7 +268,7 @@ module cpt_ctx
   logic seq_wait;
   logic edge_wait;
 
-  assign seq_wait = seq_wr_i.valid && !wr_ready_o && !err_i.valid;
+  assign seq_wait  = seq_wr_i.valid && !wr_ready_o && !err_i.valid;
   assign edge_wait = edge_wr_i.valid && !wr_ready_o && !err_i.valid;
 
   `CPT_ASSERT(WritersExclusive, !(seq_wr_i.valid && edge_wr_i.valid))

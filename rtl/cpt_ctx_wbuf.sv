@@ -9,23 +9,23 @@
 module cpt_ctx_wbuf
   import cpt_pkg::*;
 (
-  input  logic             clk_i,
-  input  logic             rst_ni,
-  input  logic             commit_i,
-  input  logic             drop_i,
-  input  wb_wr_t           wb_wr_i,
-  output logic             wb_wr_ready_o,
-  input  wb_rd_t           wb_rd_i,
-  output ureg_rsp_t        wb_rd_rsp_o,
-  output logic             wb_empty_o,
-  output stat_wr_t         stat_wr_o,
-  input  sub_req_t         res_req_i,
-  output sub_rsp_t         res_rsp_o,
-  output logic             ram_en_o,
-  output logic             ram_we_o,
-  output logic [ResAw-1:0] ram_addr_o,
-  output logic [31:0]      ram_wdata_o,
-  input  logic [31:0]      ram_rdata_i
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  logic                  commit_i,
+    input  logic                  drop_i,
+    input  wb_wr_t                wb_wr_i,
+    output logic                  wb_wr_ready_o,
+    input  wb_rd_t                wb_rd_i,
+    output ureg_rsp_t             wb_rd_rsp_o,
+    output logic                  wb_empty_o,
+    output stat_wr_t              stat_wr_o,
+    input  sub_req_t              res_req_i,
+    output sub_rsp_t              res_rsp_o,
+    output logic                  ram_en_o,
+    output logic                  ram_we_o,
+    output logic      [ResAw-1:0] ram_addr_o,
+    output logic      [     31:0] ram_wdata_o,
+    input  logic      [     31:0] ram_rdata_i
 );
 
   localparam int unsigned SlotW = WbPtrW - 1;
@@ -52,7 +52,7 @@ module cpt_ctx_wbuf
     slot_vec_t onehot;
     logic found;
     onehot = '0;
-    found = 1'b0;
+    found  = 1'b0;
     for (int i = WbDepth - 1; i >= 0; i--) begin
       if (vec[i] && !found) begin
         onehot[i] = 1'b1;
@@ -62,50 +62,50 @@ module cpt_ctx_wbuf
     return onehot;
   endfunction
 
-  entry_t [WbDepth-1:0] entry_q;
-  ptr_t       drain_ptr_q;
-  ptr_t       drain_ptr_d;
-  ptr_t       commit_ptr_q;
-  ptr_t       commit_ptr_d;
-  ptr_t       write_ptr_q;
-  ptr_t       write_ptr_d;
-  logic       active_q;
-  ptr_t       fill;
-  logic       full;
-  logic       wr_take;
-  slot_vec_t  occupied;
+  entry_t    [WbDepth-1:0] entry_q;
+  ptr_t                    drain_ptr_q;
+  ptr_t                    drain_ptr_d;
+  ptr_t                    commit_ptr_q;
+  ptr_t                    commit_ptr_d;
+  ptr_t                    write_ptr_q;
+  ptr_t                    write_ptr_d;
+  logic                    active_q;
+  ptr_t                    fill;
+  logic                    full;
+  logic                    wr_take;
+  slot_vec_t               occupied;
 
-  rd_state_e        rd_state_q;
-  rd_state_e        rd_state_d;
-  logic [ResAw-1:0] rd_addr_q;
-  slot_vec_t        rd_match_q;
-  slot_vec_t        rd_young_q;
-  logic             rd_ram_q;
-  logic             rd_ram_d;
-  slot_vec_t        match;
-  slot_vec_t        young_mask;
-  logic             rd_start;
-  logic             rd_hit;
-  slot_vec_t        rd_pick;
-  logic [31:0]      rd_entry_data;
-  logic             rsp_valid_q;
-  logic             rsp_valid_d;
-  logic [31:0]      rsp_data_q;
-  logic [31:0]      rsp_data_d;
+  rd_state_e               rd_state_q;
+  rd_state_e               rd_state_d;
+  logic      [  ResAw-1:0] rd_addr_q;
+  slot_vec_t               rd_match_q;
+  slot_vec_t               rd_young_q;
+  logic                    rd_ram_q;
+  logic                    rd_ram_d;
+  slot_vec_t               match;
+  slot_vec_t               young_mask;
+  logic                    rd_start;
+  logic                    rd_hit;
+  slot_vec_t               rd_pick;
+  logic      [       31:0] rd_entry_data;
+  logic                    rsp_valid_q;
+  logic                    rsp_valid_d;
+  logic      [       31:0] rsp_data_q;
+  logic      [       31:0] rsp_data_d;
 
-  logic        res_bad;
-  logic        res_rsp_q;
-  logic        res_err_q;
-  logic        res_ram_q;
+  logic                    res_bad;
+  logic                    res_rsp_q;
+  logic                    res_err_q;
+  logic                    res_ram_q;
 
-  entry_t      head;
-  logic        drain_valid;
-  logic        drain_ram;
-  logic        seq_port_req;
-  logic        res_port_req;
-  logic        seq_grant;
-  logic        res_grant;
-  logic        res_last_q;
+  entry_t                  head;
+  logic                    drain_valid;
+  logic                    drain_ram;
+  logic                    seq_port_req;
+  logic                    res_port_req;
+  logic                    seq_grant;
+  logic                    res_grant;
+  logic                    res_last_q;
 
   // Occupancy and lookup
 
@@ -120,8 +120,7 @@ module cpt_ctx_wbuf
       slot_t offset;
       offset = slot_t'(i) - drain_ptr_q[SlotW-1:0];
       occupied[i] = {1'b0, offset} < fill;
-      match[i] = occupied[i] && entry_q[i].kind == WbRam &&
-                 entry_q[i].addr == wb_rd_i.addr;
+      match[i] = occupied[i] && entry_q[i].kind == WbRam && entry_q[i].addr == wb_rd_i.addr;
       // Slots below the write pointer are younger than the ones above it
       young_mask[i] = slot_t'(i) < write_ptr_q[SlotW-1:0];
     end
@@ -133,7 +132,7 @@ module cpt_ctx_wbuf
   assign wr_take = wb_wr_i.valid && wb_wr_ready_o;
 
   always_comb begin
-    write_ptr_d = write_ptr_q;
+    write_ptr_d  = write_ptr_q;
     commit_ptr_d = commit_ptr_q;
     if (drop_i) begin
       write_ptr_d = commit_ptr_q;
@@ -151,9 +150,9 @@ module cpt_ctx_wbuf
   always_ff @(posedge clk_i) begin
     if (wr_take) begin
       entry_q[write_ptr_q[SlotW-1:0]] <= '{
-        kind: wb_wr_i.kind,
-        addr: wb_wr_i.addr,
-        data: wb_wr_i.data
+          kind: wb_wr_i.kind,
+          addr: wb_wr_i.addr,
+          data: wb_wr_i.data
       };
     end
   end
@@ -176,10 +175,10 @@ module cpt_ctx_wbuf
 
   // Status and interrupt entries leave toward the registers
   assign stat_wr_o = '{
-    valid: drain_valid && head.kind != WbRam,
-    kind: head.kind,
-    data: head.data
-  };
+          valid: drain_valid && head.kind != WbRam,
+          kind: head.kind,
+          data: head.data
+      };
 
   // Sequencer reads
   //
@@ -216,12 +215,12 @@ module cpt_ctx_wbuf
       RdLookup: begin
         if (rd_hit) begin
           rsp_valid_d = 1'b1;
-          rsp_data_d = rd_entry_data;
-          rd_state_d = RdIdle;
+          rsp_data_d  = rd_entry_data;
+          rd_state_d  = RdIdle;
         end else if (rd_ram_q) begin
           rsp_valid_d = 1'b1;
-          rsp_data_d = ram_rdata_i;
-          rd_state_d = RdIdle;
+          rsp_data_d  = ram_rdata_i;
+          rd_state_d  = RdIdle;
         end else begin
           seq_port_req = 1'b1;
           if (seq_grant) begin
@@ -231,8 +230,8 @@ module cpt_ctx_wbuf
       end
       RdRam: begin
         rsp_valid_d = 1'b1;
-        rsp_data_d = ram_rdata_i;
-        rd_state_d = RdIdle;
+        rsp_data_d  = ram_rdata_i;
+        rd_state_d  = RdIdle;
       end
       default: begin
         rd_state_d = RdIdle;
@@ -240,14 +239,14 @@ module cpt_ctx_wbuf
     endcase
     // An error cancels the read in flight and its response
     if (drop_i) begin
-      rd_state_d = RdIdle;
+      rd_state_d  = RdIdle;
       rsp_valid_d = 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (rd_start) begin
-      rd_addr_q <= wb_rd_i.addr;
+      rd_addr_q  <= wb_rd_i.addr;
       rd_match_q <= match;
       rd_young_q <= match & young_mask;
     end
@@ -288,10 +287,10 @@ module cpt_ctx_wbuf
   end
 
   assign res_rsp_o = '{
-      ready: res_rsp_q,
-      err: res_rsp_q && res_err_q,
-      rdata: res_ram_q ? ram_rdata_i : '0
-    };
+          ready: res_rsp_q,
+          err: res_rsp_q && res_err_q,
+          rdata: res_ram_q ? ram_rdata_i : '0
+      };
 
   // RAM port: drain first, then the two readers in turn
 
@@ -364,9 +363,9 @@ module cpt_ctx_wbuf
   `CPT_ASSERT_KNOWN(WbStatKnown, stat_wr_o.valid)
 
   for (genvar i = 0; i < WbDepth; i++) begin : g_entry_kept
-    `CPT_ASSERT(WbEntryKept,
-                occupied[i] && !(wr_take && write_ptr_q[SlotW-1:0] == SlotW'(i)) |=>
-                $stable(entry_q[i]))
+    `CPT_ASSERT(
+        WbEntryKept,
+        occupied[i] && !(wr_take && write_ptr_q[SlotW-1:0] == SlotW'(i)) |=> $stable(entry_q[i]))
   end
 
   `CPT_COVER(WbFull, full)

@@ -40,11 +40,11 @@ module cpt_dce
     output logic  wr_data_req_o,
     output logic  wl_pulse_o,
 
-    input logic set_change_i,
-    input logic dirty_i,
-    input logic bursts_busy_i,
+    input  logic set_change_i,
+    input  logic dirty_i,
+    input  logic bursts_busy_i,
     output logic issue_pending_o,
-    input err_t err_i,
+    input  err_t err_i,
 
     output logic             set_ok_o,
     output win_kind_e        win_kind_o,

@@ -293,13 +293,13 @@ module cpt_dce_issue
   always_comb begin
     grp_busy_d = grp_busy_q;
     grp_left_d = grp_left_q;
-    grp_col_d = grp_col_q;
+    grp_col_d  = grp_col_q;
     if (err_i) begin
       grp_busy_d = 1'b0;
     end else if (burst && slot.valid) begin
       grp_busy_d = !grp_last;
       grp_left_d = grp_busy_q ? grp_left_q - 1'b1 : grp_count - 1'b1;
-      grp_col_d = grp_col + 1'b1;
+      grp_col_d  = grp_col + 1'b1;
     end
   end
 
@@ -307,11 +307,11 @@ module cpt_dce_issue
     if (!rst_ni) begin
       grp_busy_q <= 1'b0;
       grp_left_q <= '0;
-      grp_col_q <= '0;
+      grp_col_q  <= '0;
     end else begin
       grp_busy_q <= grp_busy_d;
       grp_left_q <= grp_left_d;
-      grp_col_q <= grp_col_d;
+      grp_col_q  <= grp_col_d;
     end
   end
 

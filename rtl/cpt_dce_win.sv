@@ -123,12 +123,12 @@ module cpt_dce_win
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       next_valid_q <= 1'b0;
-      next_kind_q <= WinNone;
+      next_kind_q  <= WinNone;
       next_bound_q <= '0;
     end else begin
       if (take_next && !bound_zero) begin
         next_valid_q <= 1'b1;
-        next_kind_q <= win_req_i.kind;
+        next_kind_q  <= win_req_i.kind;
         next_bound_q <= win_req_i.bound;
       end else if (err_i || next_start || next_pick) begin
         next_valid_q <= 1'b0;
@@ -141,11 +141,11 @@ module cpt_dce_win
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= WinStIdle;
-      kind_q  <= WinNone;
+      kind_q <= WinNone;
       mstr_long_q <= 1'b0;
       bound_q <= '0;
-      req_q   <= 1'b0;
-      own_q   <= 1'b0;
+      req_q <= 1'b0;
+      own_q <= 1'b0;
       grant_q <= 1'b0;
     end else begin
       state_q <= state_d;
@@ -295,7 +295,7 @@ module cpt_dce_win
   `CPT_COVER(GrantAtBound, granted && (bound_q == BoundW'(1)))
   `CPT_COVER(Expired, expire)
   `CPT_COVER(RequestWaitsForRelease, next_start)
-  `CPT_ASSERT(TypeStableWhileLow, !dfi_phymstr_req_o && !$rose(dfi_phymstr_req_o) |=>
-              $stable(dfi_phymstr_type_o) || dfi_phymstr_req_o)
+  `CPT_ASSERT(TypeStableWhileLow, !dfi_phymstr_req_o && !$rose(dfi_phymstr_req_o) |=> $stable
+                                  (dfi_phymstr_type_o) || dfi_phymstr_req_o)
 
 endmodule

@@ -8,27 +8,27 @@
 module cpt_edge
   import cpt_pkg::*;
 #(
-  parameter int unsigned NumLanes = MaxLanes,
-  localparam int unsigned NumBits = NumLanes * LaneBits
+    parameter  int unsigned NumLanes = MaxLanes,
+    localparam int unsigned NumBits  = NumLanes * LaneBits
 ) (
-  input  logic         clk_i,
-  input  logic         rst_ni,
-  input  track_cfg_t   cfg_i,
-  input  logic         start_i,
-  input  sweep_mode_e  mode_i,
-  input  logic         track_start_i,
-  input  grp_result_t  result_i,
-  output dce_req_t     dce_req_o,
-  input  logic         dce_ready_i,
-  output logic         owner_o,
-  output phy_wr_t      phy_wr_o,
-  input  logic         phy_wr_ready_i,
-  input  phy_set_t     live_i,
-  input  err_t         err_i,
-  output logic         done_o,
-  output logic         tick_o,
-  input  ureg_req_t    ureg_req_i,
-  output ureg_rsp_t    ureg_rsp_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  track_cfg_t  cfg_i,
+    input  logic        start_i,
+    input  sweep_mode_e mode_i,
+    input  logic        track_start_i,
+    input  grp_result_t result_i,
+    output dce_req_t    dce_req_o,
+    input  logic        dce_ready_i,
+    output logic        owner_o,
+    output phy_wr_t     phy_wr_o,
+    input  logic        phy_wr_ready_i,
+    input  phy_set_t    live_i,
+    input  err_t        err_i,
+    output logic        done_o,
+    output logic        tick_o,
+    input  ureg_req_t   ureg_req_i,
+    output ureg_rsp_t   ureg_rsp_o
 );
 
   localparam logic [MaxLanes-1:0] ActiveLanes = MaxLanes'((1 << NumLanes) - 1);
@@ -46,74 +46,74 @@ module cpt_edge
   localparam code_t CodeMax = '1;
 
   // Configuration
-  code_t               start_tap_q;
-  code_t               end_tap_q;
-  logic [7:0]          bursts_q;
-  logic                read_array_q;
-  code_t               vref_index_q;
-  logic                vref_on_q;
-  logic [MaxLanes-1:0] lane_mask_q;
-  logic [3:0]          bank_q;
-  logic                mpr_on_q;
-  logic [MrValueW-1:0] mpr_entry_q;
-  logic [MrValueW-1:0] mpr_exit_q;
-  logic [MaxLanes-1:0] lanes;
+  code_t                                  start_tap_q;
+  code_t                                  end_tap_q;
+  logic              [         7:0]       bursts_q;
+  logic                                   read_array_q;
+  code_t                                  vref_index_q;
+  logic                                   vref_on_q;
+  logic              [MaxLanes-1:0]       lane_mask_q;
+  logic              [         3:0]       bank_q;
+  logic                                   mpr_on_q;
+  logic              [MrValueW-1:0]       mpr_entry_q;
+  logic              [MrValueW-1:0]       mpr_exit_q;
+  logic              [MaxLanes-1:0]       lanes;
 
   // Tracking probe offsets
-  code_t [MaxBits-1:0]  bit_offset_q;
-  code_t [MaxLanes-1:0] lane_offset_q;
-  logic                 load_bit_offsets;
-  logic                 load_lane_offsets;
+  code_t             [ MaxBits-1:0]       bit_offset_q;
+  code_t             [MaxLanes-1:0]       lane_offset_q;
+  logic                                   load_bit_offsets;
+  logic                                   load_lane_offsets;
 
   // Pass control
-  logic        busy;
-  logic        tracking;
-  logic        aborted;
-  logic        paused;
-  logic        pause_asked;
-  logic        pause;
-  logic        resume;
-  sweep_mode_e mode;
-  logic        clear;
-  logic        point;
-  code_t       tap;
-  logic        first;
-  logic        last;
-  logic        finish;
-  logic        finish_done;
-  logic        probe;
-  logic [1:0]  phase;
-  logic        commit;
-  logic        vref_clear;
+  logic                                   busy;
+  logic                                   tracking;
+  logic                                   aborted;
+  logic                                   paused;
+  logic                                   pause_asked;
+  logic                                   pause;
+  logic                                   resume;
+  sweep_mode_e                            mode;
+  logic                                   clear;
+  logic                                   point;
+  code_t                                  tap;
+  logic                                   first;
+  logic                                   last;
+  logic                                   finish;
+  logic                                   finish_done;
+  logic                                   probe;
+  logic              [         1:0]       phase;
+  logic                                   commit;
+  logic                                   vref_clear;
 
-  code_t [MaxBits-1:0]  dq_center;
-  code_t [MaxLanes-1:0] gate_center;
-  code_t [MaxBits-1:0]  dq_minus;
-  code_t [MaxBits-1:0]  dq_plus;
-  code_t [MaxBits-1:0]  dq_move;
-  code_t [MaxLanes-1:0] gate_minus;
-  code_t [MaxLanes-1:0] gate_plus;
-  code_t [MaxLanes-1:0] gate_move;
+  code_t             [ MaxBits-1:0]       dq_center;
+  code_t             [MaxLanes-1:0]       gate_center;
+  code_t             [ MaxBits-1:0]       dq_minus;
+  code_t             [ MaxBits-1:0]       dq_plus;
+  code_t             [ MaxBits-1:0]       dq_move;
+  code_t             [MaxLanes-1:0]       gate_minus;
+  code_t             [MaxLanes-1:0]       gate_plus;
+  code_t             [MaxLanes-1:0]       gate_move;
 
   // Results
-  edge_bit_result_t [MaxBits-1:0]   bit_result;
-  edge_lane_result_t [MaxLanes-1:0] lane_result;
-  logic [MaxLanes-1:0][31:0]        vref_lane;
-  edge_bit_result_t [MaxBits-1:0]   vref_bit;
+  edge_bit_result_t  [ MaxBits-1:0]       bit_result;
+  edge_lane_result_t [MaxLanes-1:0]       lane_result;
+  logic              [MaxLanes-1:0][31:0] vref_lane;
+  edge_bit_result_t  [ MaxBits-1:0]       vref_bit;
 
   // Register access
-  logic        ureg_sel;
-  logic        ureg_wr;
-  logic [11:0] ureg_index;
-  logic [31:0] rdata;
-  ureg_rsp_t   ureg_rsp_q;
+  logic                                   ureg_sel;
+  logic                                   ureg_wr;
+  logic              [        11:0]       ureg_index;
+  logic              [        31:0]       rdata;
+  ureg_rsp_t                              ureg_rsp_q;
 
   // Tracking interval
-  logic [TimerW-1:0] tick_count_q;
-  logic [TimerW-1:0] tick_count_next;
-  logic              tick_q;
+  logic              [  TimerW-1:0]       tick_count_q;
+  logic              [  TimerW-1:0]       tick_count_next;
+  logic                                   tick_q;
 
-  logic unused_bits;
+  logic                                   unused_bits;
 
   // ---------------------------------------------------------------------------
   // Unit registers
@@ -126,8 +126,7 @@ module cpt_edge
   assign ureg_sel = ureg_req_i.valid && (ureg_req_i.addr.space == SpaceEdge);
   assign ureg_wr = ureg_sel && ureg_req_i.write;
   assign ureg_index = ureg_req_i.addr.index;
-  assign vref_clear = ureg_wr && (ureg_index == EdgeIdxVrefIndex) &&
-                      ureg_req_i.wdata[VrefClearBit];
+  assign vref_clear = ureg_wr && (ureg_index == EdgeIdxVrefIndex) && ureg_req_i.wdata[VrefClearBit];
 
   // EdgeIdxControl: [0] pause the running sweep after its current point,
   // [1] resume a paused sweep. Both are one-cycle requests, and a request the
@@ -188,7 +187,7 @@ module cpt_edge
     logic  on;
     code_t half;
 
-    assign on = (b < NumBits) && lanes[b/LaneBits];
+    assign on   = (b < NumBits) && lanes[b/LaneBits];
     assign half = code_t'((vref_bit[b].right - vref_bit[b].left) >> 1);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -208,7 +207,7 @@ module cpt_edge
     logic  on;
     code_t room;
 
-    assign on = (l < NumLanes) && lanes[l];
+    assign on   = (l < NumLanes) && lanes[l];
     assign room = CodeMax - lane_result[l].tap;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -235,7 +234,7 @@ module cpt_edge
       EdgeIdxBursts: rdata[ReadArrayBit:0] = {read_array_q, bursts_q};
       EdgeIdxVrefIndex: begin
         rdata[DelayW-1:0] = vref_index_q;
-        rdata[VrefOnBit] = vref_on_q;
+        rdata[VrefOnBit]  = vref_on_q;
       end
       EdgeIdxLaneMask: rdata[MaxLanes-1:0] = lane_mask_q;
       EdgeIdxProbeOffset: rdata[DelayW-1:0] = bit_offset_q[0];
@@ -307,115 +306,114 @@ module cpt_edge
   // ---------------------------------------------------------------------------
 
   cpt_edge_point #(
-    .NumLanes (NumLanes)
+      .NumLanes(NumLanes)
   ) u_point (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .start_i        (start_i),
-    .mode_i         (mode_i),
-    .track_start_i  (track_start_i),
-    .pause_i        (pause),
-    .resume_i       (resume),
-    .lanes_i        (lanes),
-    .start_tap_i    (start_tap_q),
-    .end_tap_i      (end_tap_q),
-    .bursts_i       (bursts_q),
-    .read_array_i   (read_array_q),
-    .probe_bursts_i (cfg_i.probe_bursts),
-    .bank_i         (bank_q),
-    .mpr_on_i       (mpr_on_q),
-    .mpr_entry_i    (mpr_entry_q),
-    .mpr_exit_i     (mpr_exit_q),
-    .result_valid_i (result_i.valid),
-    .dce_req_o      (dce_req_o),
-    .dce_ready_i    (dce_ready_i),
-    .owner_o        (owner_o),
-    .phy_wr_o       (phy_wr_o),
-    .phy_wr_ready_i (phy_wr_ready_i),
-    .live_i         (live_i),
-    .err_i          (err_i),
-    .done_o         (done_o),
-    .busy_o         (busy),
-    .tracking_o     (tracking),
-    .aborted_o      (aborted),
-    .paused_o       (paused),
-    .pause_asked_o  (pause_asked),
-    .mode_o         (mode),
-    .clear_o        (clear),
-    .point_o        (point),
-    .tap_o          (tap),
-    .first_o        (first),
-    .last_o         (last),
-    .finish_o       (finish),
-    .finish_done_i  (finish_done),
-    .dq_center_o    (dq_center),
-    .gate_center_o  (gate_center),
-    .probe_o        (probe),
-    .phase_o        (phase),
-    .commit_o       (commit),
-    .dq_minus_i     (dq_minus),
-    .dq_plus_i      (dq_plus),
-    .dq_move_i      (dq_move),
-    .gate_minus_i   (gate_minus),
-    .gate_plus_i    (gate_plus),
-    .gate_move_i    (gate_move)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .mode_i        (mode_i),
+      .track_start_i (track_start_i),
+      .pause_i       (pause),
+      .resume_i      (resume),
+      .lanes_i       (lanes),
+      .start_tap_i   (start_tap_q),
+      .end_tap_i     (end_tap_q),
+      .bursts_i      (bursts_q),
+      .read_array_i  (read_array_q),
+      .probe_bursts_i(cfg_i.probe_bursts),
+      .bank_i        (bank_q),
+      .mpr_on_i      (mpr_on_q),
+      .mpr_entry_i   (mpr_entry_q),
+      .mpr_exit_i    (mpr_exit_q),
+      .result_valid_i(result_i.valid),
+      .dce_req_o     (dce_req_o),
+      .dce_ready_i   (dce_ready_i),
+      .owner_o       (owner_o),
+      .phy_wr_o      (phy_wr_o),
+      .phy_wr_ready_i(phy_wr_ready_i),
+      .live_i        (live_i),
+      .err_i         (err_i),
+      .done_o        (done_o),
+      .busy_o        (busy),
+      .tracking_o    (tracking),
+      .aborted_o     (aborted),
+      .paused_o      (paused),
+      .pause_asked_o (pause_asked),
+      .mode_o        (mode),
+      .clear_o       (clear),
+      .point_o       (point),
+      .tap_o         (tap),
+      .first_o       (first),
+      .last_o        (last),
+      .finish_o      (finish),
+      .finish_done_i (finish_done),
+      .dq_center_o   (dq_center),
+      .gate_center_o (gate_center),
+      .probe_o       (probe),
+      .phase_o       (phase),
+      .commit_o      (commit),
+      .dq_minus_i    (dq_minus),
+      .dq_plus_i     (dq_plus),
+      .dq_move_i     (dq_move),
+      .gate_minus_i  (gate_minus),
+      .gate_plus_i   (gate_plus),
+      .gate_move_i   (gate_move)
   );
 
   cpt_edge_sweep #(
-    .NumLanes (NumLanes)
+      .NumLanes(NumLanes)
   ) u_sweep (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .mode_i        (mode),
-    .lanes_i       (lanes),
-    .start_tap_i   (start_tap_q),
-    .end_tap_i     (end_tap_q),
-    .clear_i       (clear),
-    .point_i       (point),
-    .tap_i         (tap),
-    .first_i       (first),
-    .last_i        (last),
-    .bit_pass_i    (result_i.bit_pass),
-    .lane_pass_i   (result_i.lane_pass),
-    .finish_i      (finish),
-    .vref_on_i     (vref_on_q),
-    .vref_index_i  (vref_index_q),
-    .vref_clear_i  (vref_clear),
-    .finish_done_o (finish_done),
-    .bit_result_o  (bit_result),
-    .lane_result_o (lane_result),
-    .vref_lane_o   (vref_lane),
-    .vref_bit_o    (vref_bit)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .mode_i       (mode),
+      .lanes_i      (lanes),
+      .start_tap_i  (start_tap_q),
+      .end_tap_i    (end_tap_q),
+      .clear_i      (clear),
+      .point_i      (point),
+      .tap_i        (tap),
+      .first_i      (first),
+      .last_i       (last),
+      .bit_pass_i   (result_i.bit_pass),
+      .lane_pass_i  (result_i.lane_pass),
+      .finish_i     (finish),
+      .vref_on_i    (vref_on_q),
+      .vref_index_i (vref_index_q),
+      .vref_clear_i (vref_clear),
+      .finish_done_o(finish_done),
+      .bit_result_o (bit_result),
+      .lane_result_o(lane_result),
+      .vref_lane_o  (vref_lane),
+      .vref_bit_o   (vref_bit)
   );
 
   // A sweep start clears the vote counters because it may move the centers
   cpt_edge_track #(
-    .NumLanes (NumLanes)
+      .NumLanes(NumLanes)
   ) u_track (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .lanes_i        (lanes),
-    .dq_offset_i    (bit_offset_q),
-    .gate_offset_i  (lane_offset_q),
-    .hysteresis_i   (cfg_i.hysteresis),
-    .dq_center_i    (dq_center),
-    .gate_center_i  (gate_center),
-    .clear_i        (clear),
-    .probe_i        (probe),
-    .phase_i        (phase),
-    .bit_pass_i     (result_i.bit_pass),
-    .lane_pass_i    (result_i.lane_pass),
-    .commit_i       (commit),
-    .dq_minus_o     (dq_minus),
-    .dq_plus_o      (dq_plus),
-    .dq_move_o      (dq_move),
-    .gate_minus_o   (gate_minus),
-    .gate_plus_o    (gate_plus),
-    .gate_move_o    (gate_move)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .lanes_i      (lanes),
+      .dq_offset_i  (bit_offset_q),
+      .gate_offset_i(lane_offset_q),
+      .hysteresis_i (cfg_i.hysteresis),
+      .dq_center_i  (dq_center),
+      .gate_center_i(gate_center),
+      .clear_i      (clear),
+      .probe_i      (probe),
+      .phase_i      (phase),
+      .bit_pass_i   (result_i.bit_pass),
+      .lane_pass_i  (result_i.lane_pass),
+      .commit_i     (commit),
+      .dq_minus_o   (dq_minus),
+      .dq_plus_o    (dq_plus),
+      .dq_move_o    (dq_move),
+      .gate_minus_o (gate_minus),
+      .gate_plus_o  (gate_plus),
+      .gate_move_o  (gate_move)
   );
 
-  assign unused_bits = ^{ureg_req_i.wdata, cfg_i.grant_bound, result_i.all_pass,
-                         result_i.any_pass};
+  assign unused_bits = ^{ureg_req_i.wdata, cfg_i.grant_bound, result_i.all_pass, result_i.any_pass};
 
   // Assertions
   `CPT_ASSERT_KNOWN(TickKnown_A, tick_o)

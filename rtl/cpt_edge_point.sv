@@ -13,69 +13,69 @@
 module cpt_edge_point
   import cpt_pkg::*;
 #(
-  parameter int unsigned NumLanes = MaxLanes,
-  localparam int unsigned NumBits = NumLanes * LaneBits
+    parameter  int unsigned NumLanes = MaxLanes,
+    localparam int unsigned NumBits  = NumLanes * LaneBits
 ) (
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Pass requests and configuration
-  input  logic                  start_i,
-  input  sweep_mode_e           mode_i,
-  input  logic                  track_start_i,
-  input  logic                  pause_i,
-  input  logic                  resume_i,
-  input  logic [MaxLanes-1:0]   lanes_i,
-  input  code_t                 start_tap_i,
-  input  code_t                 end_tap_i,
-  input  logic [7:0]            bursts_i,
-  input  logic                  read_array_i,
-  input  logic [7:0]            probe_bursts_i,
-  input  logic [3:0]            bank_i,
-  input  logic                  mpr_on_i,
-  input  logic [MrValueW-1:0]   mpr_entry_i,
-  input  logic [MrValueW-1:0]   mpr_exit_i,
+    // Pass requests and configuration
+    input logic                       start_i,
+    input sweep_mode_e                mode_i,
+    input logic                       track_start_i,
+    input logic                       pause_i,
+    input logic                       resume_i,
+    input logic        [MaxLanes-1:0] lanes_i,
+    input code_t                      start_tap_i,
+    input code_t                      end_tap_i,
+    input logic        [         7:0] bursts_i,
+    input logic                       read_array_i,
+    input logic        [         7:0] probe_bursts_i,
+    input logic        [         3:0] bank_i,
+    input logic                       mpr_on_i,
+    input logic        [MrValueW-1:0] mpr_entry_i,
+    input logic        [MrValueW-1:0] mpr_exit_i,
 
-  // Units
-  input  logic                  result_valid_i,
-  output dce_req_t              dce_req_o,
-  input  logic                  dce_ready_i,
-  output logic                  owner_o,
-  output phy_wr_t               phy_wr_o,
-  input  logic                  phy_wr_ready_i,
-  input  phy_set_t              live_i,
-  input  err_t                  err_i,
-  output logic                  done_o,
+    // Units
+    input  logic     result_valid_i,
+    output dce_req_t dce_req_o,
+    input  logic     dce_ready_i,
+    output logic     owner_o,
+    output phy_wr_t  phy_wr_o,
+    input  logic     phy_wr_ready_i,
+    input  phy_set_t live_i,
+    input  err_t     err_i,
+    output logic     done_o,
 
-  // Status
-  output logic                  busy_o,
-  output logic                  tracking_o,
-  output logic                  aborted_o,
-  output logic                  paused_o,
-  output logic                  pause_asked_o,
-  output sweep_mode_e           mode_o,
+    // Status
+    output logic        busy_o,
+    output logic        tracking_o,
+    output logic        aborted_o,
+    output logic        paused_o,
+    output logic        pause_asked_o,
+    output sweep_mode_e mode_o,
 
-  // Sweep accumulation
-  output logic                  clear_o,
-  output logic                  point_o,
-  output code_t                 tap_o,
-  output logic                  first_o,
-  output logic                  last_o,
-  output logic                  finish_o,
-  input  logic                  finish_done_i,
+    // Sweep accumulation
+    output logic  clear_o,
+    output logic  point_o,
+    output code_t tap_o,
+    output logic  first_o,
+    output logic  last_o,
+    output logic  finish_o,
+    input  logic  finish_done_i,
 
-  // Tracking
-  output code_t [MaxBits-1:0]   dq_center_o,
-  output code_t [MaxLanes-1:0]  gate_center_o,
-  output logic                  probe_o,
-  output logic [1:0]            phase_o,
-  output logic                  commit_o,
-  input  code_t [MaxBits-1:0]   dq_minus_i,
-  input  code_t [MaxBits-1:0]   dq_plus_i,
-  input  code_t [MaxBits-1:0]   dq_move_i,
-  input  code_t [MaxLanes-1:0]  gate_minus_i,
-  input  code_t [MaxLanes-1:0]  gate_plus_i,
-  input  code_t [MaxLanes-1:0]  gate_move_i
+    // Tracking
+    output code_t [ MaxBits-1:0] dq_center_o,
+    output code_t [MaxLanes-1:0] gate_center_o,
+    output logic                 probe_o,
+    output logic  [         1:0] phase_o,
+    output logic                 commit_o,
+    input  code_t [ MaxBits-1:0] dq_minus_i,
+    input  code_t [ MaxBits-1:0] dq_plus_i,
+    input  code_t [ MaxBits-1:0] dq_move_i,
+    input  code_t [MaxLanes-1:0] gate_minus_i,
+    input  code_t [MaxLanes-1:0] gate_plus_i,
+    input  code_t [MaxLanes-1:0] gate_move_i
 );
 
   typedef enum logic [3:0] {
@@ -93,50 +93,50 @@ module cpt_edge_point
   localparam logic [1:0] LastPhase = 2'd3;
   localparam logic [2:0] MprModeReg = 3'd3;
 
-  state_e      state_q;
-  state_e      state_d;
-  sweep_mode_e mode_q;
-  logic        tracking_q;
-  logic        aborted_q;
-  logic        paused_q;
-  logic        pause_q;
-  logic        pausing_q;
-  logic        owner_q;
-  logic        done_q;
-  logic        clear_q;
-  logic        finish_q;
-  logic        commit_q;
-  logic        first_q;
-  code_t       tap_q;
-  logic [1:0]  phase_q;
+  state_e                     state_q;
+  state_e                     state_d;
+  sweep_mode_e                mode_q;
+  logic                       tracking_q;
+  logic                       aborted_q;
+  logic                       paused_q;
+  logic                       pause_q;
+  logic                       pausing_q;
+  logic                       owner_q;
+  logic                       done_q;
+  logic                       clear_q;
+  logic                       finish_q;
+  logic                       commit_q;
+  logic                       first_q;
+  code_t                      tap_q;
+  logic        [         1:0] phase_q;
 
   // Saved codes of the swept class, or the tracking centers
-  code_t [MaxBits-1:0]  saved_bits_q;
-  code_t [MaxLanes-1:0] saved_lanes_q;
+  code_t       [ MaxBits-1:0] saved_bits_q;
+  code_t       [MaxLanes-1:0] saved_lanes_q;
 
-  phy_wr_t     wr_q;
-  phy_wr_t     point_wr;
-  phy_wr_t     probe_wr;
-  phy_wr_t     restore_wr;
-  phy_wr_t     move_wr;
-  dce_req_t    req_q;
-  dce_req_t    read_req;
-  dce_req_t    write_req;
-  dce_req_t    entry_req;
-  dce_req_t    exit_req;
-  logic        mpr_q;
-  logic        early_write;
+  phy_wr_t                    wr_q;
+  phy_wr_t                    point_wr;
+  phy_wr_t                    probe_wr;
+  phy_wr_t                    restore_wr;
+  phy_wr_t                    move_wr;
+  dce_req_t                   req_q;
+  dce_req_t                   read_req;
+  dce_req_t                   write_req;
+  dce_req_t                   entry_req;
+  dce_req_t                   exit_req;
+  logic                       mpr_q;
+  logic                       early_write;
 
-  logic [MaxBits-1:0]  bit_mask;
-  logic [MaxLanes-1:0] lane_mask;
-  logic                last_point;
-  code_t               next_tap;
-  logic [1:0]          next_phase;
-  logic                sweeping;
-  logic                pause_req;
-  logic                resume;
-  logic                err;
-  logic                unused_bits;
+  logic        [ MaxBits-1:0] bit_mask;
+  logic        [MaxLanes-1:0] lane_mask;
+  logic                       last_point;
+  code_t                      next_tap;
+  logic        [         1:0] next_phase;
+  logic                       sweeping;
+  logic                       pause_req;
+  logic                       resume;
+  logic                       err;
+  logic                       unused_bits;
 
   assign err = err_i.valid;
   assign unused_bits = ^{live_i.rd_vref, err_i.cls};
@@ -163,28 +163,27 @@ module cpt_edge_point
   // ---------------------------------------------------------------------------
 
   // Sweep point: every code of the swept class takes the tap, the mask selects
-  function automatic phy_wr_t sweep_write(sweep_mode_e mode, logic [MaxBits-1:0] bits,
-                                          logic [MaxLanes-1:0] lanes,
-                                          code_t [MaxBits-1:0] bit_codes,
-                                          code_t [MaxLanes-1:0] lane_codes);
+  function automatic phy_wr_t sweep_write(
+      sweep_mode_e mode, logic [MaxBits-1:0] bits, logic [MaxLanes-1:0] lanes,
+      code_t [MaxBits-1:0] bit_codes, code_t [MaxLanes-1:0] lane_codes);
     phy_wr_t wr;
     wr = '0;
     wr.valid = 1'b1;
     case (mode)
       SweepLevel: begin
-        wr.mask.wr_dqs = lanes;
+        wr.mask.wr_dqs  = lanes;
         wr.value.wr_dqs = lane_codes;
       end
       SweepGate: begin
-        wr.mask.rd_gate = lanes;
+        wr.mask.rd_gate  = lanes;
         wr.value.rd_gate = lane_codes;
       end
       SweepReadEye: begin
-        wr.mask.rd_dq = bits;
+        wr.mask.rd_dq  = bits;
         wr.value.rd_dq = bit_codes;
       end
       default: begin
-        wr.mask.wr_dq = bits;
+        wr.mask.wr_dq  = bits;
         wr.value.wr_dq = bit_codes;
       end
     endcase
@@ -192,15 +191,15 @@ module cpt_edge_point
   endfunction
 
   always_comb begin
-    code_t [MaxBits-1:0]  tap_bits;
+    code_t [ MaxBits-1:0] tap_bits;
     code_t [MaxLanes-1:0] tap_lanes;
-    tap_bits = {MaxBits{next_tap}};
+    tap_bits  = {MaxBits{next_tap}};
     tap_lanes = {MaxLanes{next_tap}};
     if ((state_q == StIdle) && !paused_q) begin
-      tap_bits = {MaxBits{start_tap_i}};
+      tap_bits  = {MaxBits{start_tap_i}};
       tap_lanes = {MaxLanes{start_tap_i}};
     end
-    point_wr = sweep_write(mode_q, bit_mask, lane_mask, tap_bits, tap_lanes);
+    point_wr   = sweep_write(mode_q, bit_mask, lane_mask, tap_bits, tap_lanes);
     restore_wr = sweep_write(mode_q, bit_mask, lane_mask, saved_bits_q, saved_lanes_q);
   end
 
@@ -215,11 +214,11 @@ module cpt_edge_point
     probe_wr.value.rd_gate = saved_lanes_q;
     case (phase)
       2'd0: begin
-        probe_wr.mask.rd_dq = bit_mask;
+        probe_wr.mask.rd_dq  = bit_mask;
         probe_wr.value.rd_dq = dq_minus_i;
       end
       2'd1: begin
-        probe_wr.mask.rd_dq = bit_mask;
+        probe_wr.mask.rd_dq  = bit_mask;
         probe_wr.value.rd_dq = dq_plus_i;
       end
       2'd2: begin
@@ -228,7 +227,7 @@ module cpt_edge_point
         probe_wr.value.rd_gate = gate_minus_i;
       end
       default: begin
-        probe_wr.mask.rd_gate = lane_mask;
+        probe_wr.mask.rd_gate  = lane_mask;
         probe_wr.value.rd_gate = gate_plus_i;
       end
     endcase
@@ -378,12 +377,12 @@ module cpt_edge_point
       wr_q <= '0;
       req_q <= '0;
     end else begin
-      state_q <= state_d;
-      done_q <= 1'b0;
-      clear_q <= 1'b0;
+      state_q  <= state_d;
+      done_q   <= 1'b0;
+      clear_q  <= 1'b0;
       finish_q <= 1'b0;
       commit_q <= 1'b0;
-      pause_q <= pause_req;
+      pause_q  <= pause_req;
 
       case (state_q)
         StIdle: begin
@@ -404,8 +403,9 @@ module cpt_edge_point
             clear_q <= 1'b1;
             first_q <= 1'b1;
             tap_q <= start_tap_i;
-            wr_q <= sweep_write(mode_i, bit_mask, lane_mask, {MaxBits{start_tap_i}},
-                                {MaxLanes{start_tap_i}});
+            wr_q <= sweep_write(
+                mode_i, bit_mask, lane_mask, {MaxBits{start_tap_i}}, {MaxLanes{start_tap_i}}
+            );
           end else if (resume) begin
             paused_q <= 1'b0;
             owner_q <= 1'b1;
@@ -463,7 +463,7 @@ module cpt_edge_point
               wr_q <= restore_wr;
             end else begin
               tap_q <= next_tap;
-              wr_q <= point_wr;
+              wr_q  <= point_wr;
             end
           end
         end
@@ -504,14 +504,14 @@ module cpt_edge_point
   // Saved codes: the swept class at sweep start, read DQ and gate for tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      saved_bits_q <= '0;
+      saved_bits_q  <= '0;
       saved_lanes_q <= '0;
     end else if ((state_q == StIdle) && (track_start_i || start_i)) begin
       if (track_start_i) begin
-        saved_bits_q <= live_i.rd_dq;
+        saved_bits_q  <= live_i.rd_dq;
         saved_lanes_q <= live_i.rd_gate;
       end else begin
-        saved_bits_q <= (mode_i == SweepReadEye) ? live_i.rd_dq : live_i.wr_dq;
+        saved_bits_q  <= (mode_i == SweepReadEye) ? live_i.rd_dq : live_i.wr_dq;
         saved_lanes_q <= (mode_i == SweepLevel) ? live_i.wr_dqs : live_i.rd_gate;
       end
     end
@@ -542,10 +542,10 @@ module cpt_edge_point
   assign commit_o = commit_q;
 
   // Assertions
-  `CPT_ASSERT(WriteHeld_A, (phy_wr_o.valid && !phy_wr_ready_i && !err) |=>
-              (phy_wr_o.valid && $stable(phy_wr_o)))
-  `CPT_ASSERT(ReqHeld_A, (dce_req_o.valid && !dce_ready_i && !err) |=>
-              (dce_req_o.valid && $stable(dce_req_o)))
+  `CPT_ASSERT(WriteHeld_A,
+              (phy_wr_o.valid && !phy_wr_ready_i && !err) |=> (phy_wr_o.valid && $stable(phy_wr_o)))
+  `CPT_ASSERT(ReqHeld_A, (dce_req_o.valid && !dce_ready_i && !err) |=> (dce_req_o.valid && $stable
+                         (dce_req_o)))
   `CPT_ASSERT(OwnerDuringRequests_A, dce_req_o.valid |-> owner_o)
   `CPT_ASSERT(OwnerDuringWrites_A, phy_wr_o.valid |-> owner_o)
   `CPT_ASSERT(NotWriteAndRequest_A, !(phy_wr_o.valid && dce_req_o.valid))
@@ -556,7 +556,8 @@ module cpt_edge_point
   `CPT_ASSERT(PausingSweep_A, pausing_q |-> (state_q == StFinal) && !tracking_q)
   `CPT_ASSERT_KNOWN(OwnerKnown_A, owner_o)
   `CPT_ASSERT_KNOWN(DoneKnown_A, done_o)
-  `CPT_ASSERT(MrsOnlyTracking_A, (dce_req_o.valid && (dce_req_o.op == DceMrs)) |-> (tracking_q && mpr_q))
+  `CPT_ASSERT(MrsOnlyTracking_A,
+              (dce_req_o.valid && (dce_req_o.op == DceMrs)) |-> (tracking_q && mpr_q))
   `CPT_ASSERT(EarlyWriteTracking_A, early_write |-> !wr_q.valid)
   `CPT_COVER(EarlyWriteTaken_C, early_write && phy_wr_ready_i)
   `CPT_COVER(EarlyWriteHeld_C, early_write && !phy_wr_ready_i)

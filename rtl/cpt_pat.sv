@@ -15,23 +15,23 @@
 module cpt_pat
   import cpt_pkg::*;
 #(
-  parameter int unsigned NumLanes = MaxLanes
+    parameter int unsigned NumLanes = MaxLanes
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
-  input  desc_t                              desc_i,
-  input  logic                               wr_data_req_i,
-  output logic                               wr_valid_o,
-  output logic [BurstBeats-1:0][MaxBits-1:0] wr_data_o,
-  input  logic                               cap_valid_i,
-  input  logic [BurstBeats-1:0][MaxBits-1:0] cap_data_i,
-  input  logic [MaxLanes-1:0]                cap_gate_i,
-  input  err_t                               err_i,
-  output grp_result_t                        result_o,
-  output logic                               busy_o,
-  output logic                               cap_err_o,
-  input  ureg_req_t                          ureg_req_i,
-  output ureg_rsp_t                          ureg_rsp_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  desc_t                                     desc_i,
+    input  logic                                      wr_data_req_i,
+    output logic                                      wr_valid_o,
+    output logic        [BurstBeats-1:0][MaxBits-1:0] wr_data_o,
+    input  logic                                      cap_valid_i,
+    input  logic        [BurstBeats-1:0][MaxBits-1:0] cap_data_i,
+    input  logic        [  MaxLanes-1:0]              cap_gate_i,
+    input  err_t                                      err_i,
+    output grp_result_t                               result_o,
+    output logic                                      busy_o,
+    output logic                                      cap_err_o,
+    input  ureg_req_t                                 ureg_req_i,
+    output ureg_rsp_t                                 ureg_rsp_o
 );
 
   // One capture per cycle over the specification's 24-cycle capture latency
@@ -63,60 +63,60 @@ module cpt_pat
   } expect_sel_t;
 
   // Configuration
-  pat_mode_e             mode_q;
-  logic [7:0]            threshold_q;
-  logic [7:0]            mpr_q;
-  logic [7:0]            timeout_q;
-  seed_t [NumLanes-1:0]  seed_q;
-  logic                  prbs_on;
-  logic                  prbs_long;
+  pat_mode_e                  mode_q;
+  logic        [         7:0] threshold_q;
+  logic        [         7:0] mpr_q;
+  logic        [         7:0] timeout_q;
+  seed_t       [NumLanes-1:0] seed_q;
+  logic                       prbs_on;
+  logic                       prbs_long;
 
   // PRBS from the seeds, shared by both sides at a restart
-  prbs_t [NumLanes-1:0]  seed_prbs;
+  prbs_t       [NumLanes-1:0] seed_prbs;
 
   // Last group
-  logic [MaxBits-1:0]    last_bit_pass_q;
-  logic [MaxLanes-1:0]   last_lane_pass_q;
-  logic                  last_all_q;
-  logic                  last_any_q;
+  logic        [ MaxBits-1:0] last_bit_pass_q;
+  logic        [MaxLanes-1:0] last_lane_pass_q;
+  logic                       last_all_q;
+  logic                       last_any_q;
 
   // Write side
-  logic                  wr_restart_q;
-  seed_t [NumLanes-1:0]  wr_state_q;
-  seed_t [NumLanes-1:0]  wr_state_next;
-  lane_bits_t [NumLanes-1:0] wr_prbs;
-  prbs_t [NumLanes-1:0]  wr_run_prbs;
-  logic                  wr_valid_q;
-  burst_t                wr_data_q;
-  burst_t                wr_data_d;
+  logic                       wr_restart_q;
+  seed_t       [NumLanes-1:0] wr_state_q;
+  seed_t       [NumLanes-1:0] wr_state_next;
+  lane_bits_t  [NumLanes-1:0] wr_prbs;
+  prbs_t       [NumLanes-1:0] wr_run_prbs;
+  logic                       wr_valid_q;
+  burst_t                     wr_data_q;
+  burst_t                     wr_data_d;
 
   // Capture side
-  desc_t                 head;
-  logic                  head_discard;
-  logic                  pop;
-  logic                  no_desc;
-  logic                  overflow;
-  logic                  timeout;
-  logic                  cap_err_q;
-  logic                  cmp_valid;
-  logic                  cmp_prbs;
-  logic                  cmp_advance;
-  seed_t [NumLanes-1:0]  cmp_state_q;
-  seed_t [NumLanes-1:0]  cmp_state_next;
-  prbs_t [NumLanes-1:0]  cmp_run_prbs;
-  lane_bits_t [NumLanes-1:0] cmp_prbs_bits;
-  expect_sel_t           cmp_sel;
-  burst_t                cmp_expect;
-  grp_result_t           result;
+  desc_t                      head;
+  logic                       head_discard;
+  logic                       pop;
+  logic                       no_desc;
+  logic                       overflow;
+  logic                       timeout;
+  logic                       cap_err_q;
+  logic                       cmp_valid;
+  logic                       cmp_prbs;
+  logic                       cmp_advance;
+  seed_t       [NumLanes-1:0] cmp_state_q;
+  seed_t       [NumLanes-1:0] cmp_state_next;
+  prbs_t       [NumLanes-1:0] cmp_run_prbs;
+  lane_bits_t  [NumLanes-1:0] cmp_prbs_bits;
+  expect_sel_t                cmp_sel;
+  burst_t                     cmp_expect;
+  grp_result_t                result;
 
   // Register access
-  logic                  ureg_sel;
-  logic                  ureg_wr;
-  logic [11:0]           ureg_index;
-  ureg_rsp_t             ureg_rsp_q;
-  logic [31:0]           rdata;
+  logic                       ureg_sel;
+  logic                       ureg_wr;
+  logic        [        11:0] ureg_index;
+  ureg_rsp_t                  ureg_rsp_q;
+  logic        [        31:0] rdata;
 
-  logic                  unused_bits;
+  logic                       unused_bits;
 
   assign prbs_on = (mode_q == PatPrbs7) || (mode_q == PatPrbs15);
   assign prbs_long = (mode_q == PatPrbs15);
@@ -196,11 +196,11 @@ module cpt_pat
   // the outputs. That keeps the descriptor queue read out of the XOR trees.
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_seed_prbs
     cpt_pat_prbs u_prbs (
-      .state_i       (seed_q[lane]),
-      .short_bits_o  (seed_prbs[lane].short_bits),
-      .short_state_o (seed_prbs[lane].short_state),
-      .long_bits_o   (seed_prbs[lane].long_bits),
-      .long_state_o  (seed_prbs[lane].long_state)
+        .state_i      (seed_q[lane]),
+        .short_bits_o (seed_prbs[lane].short_bits),
+        .short_state_o(seed_prbs[lane].short_state),
+        .long_bits_o  (seed_prbs[lane].long_bits),
+        .long_state_o (seed_prbs[lane].long_state)
     );
   end
 
@@ -212,11 +212,11 @@ module cpt_pat
     prbs_t source;
 
     cpt_pat_prbs u_prbs (
-      .state_i       (wr_state_q[lane]),
-      .short_bits_o  (wr_run_prbs[lane].short_bits),
-      .short_state_o (wr_run_prbs[lane].short_state),
-      .long_bits_o   (wr_run_prbs[lane].long_bits),
-      .long_state_o  (wr_run_prbs[lane].long_state)
+        .state_i      (wr_state_q[lane]),
+        .short_bits_o (wr_run_prbs[lane].short_bits),
+        .short_state_o(wr_run_prbs[lane].short_state),
+        .long_bits_o  (wr_run_prbs[lane].long_bits),
+        .long_state_o (wr_run_prbs[lane].long_state)
     );
 
     assign source = wr_restart_q ? seed_prbs[lane] : wr_run_prbs[lane];
@@ -244,7 +244,7 @@ module cpt_pat
     end else begin
       wr_valid_q <= wr_data_req_i;
       if (wr_data_req_i) begin
-        wr_data_q <= wr_data_d;
+        wr_data_q  <= wr_data_d;
         wr_state_q <= wr_state_next;
       end
       if (desc_i.valid || err_i.valid) begin
@@ -256,7 +256,7 @@ module cpt_pat
   end
 
   assign wr_valid_o = wr_valid_q;
-  assign wr_data_o = wr_data_q;
+  assign wr_data_o  = wr_data_q;
 
   // ---------------------------------------------------------------------------
   // Capture register
@@ -267,7 +267,7 @@ module cpt_pat
   // would otherwise sit behind the port's input delay
   logic                               cap_valid_q;
   logic [BurstBeats-1:0][MaxBits-1:0] cap_data_q;
-  logic [MaxLanes-1:0]                cap_gate_q;
+  logic [  MaxLanes-1:0]              cap_gate_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -289,21 +289,21 @@ module cpt_pat
   // ---------------------------------------------------------------------------
 
   cpt_pat_queue #(
-    .Depth (QueueDepth)
+      .Depth(QueueDepth)
   ) u_queue (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .desc_i         (desc_i),
-    .cap_valid_i    (cap_valid_q),
-    .timeout_i      (timeout_q),
-    .err_i          (err_i.valid),
-    .head_o         (head),
-    .head_discard_o (head_discard),
-    .pop_o          (pop),
-    .busy_o         (busy_o),
-    .no_desc_o      (no_desc),
-    .overflow_o     (overflow),
-    .timeout_o      (timeout)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .desc_i        (desc_i),
+      .cap_valid_i   (cap_valid_q),
+      .timeout_i     (timeout_q),
+      .err_i         (err_i.valid),
+      .head_o        (head),
+      .head_discard_o(head_discard),
+      .pop_o         (pop),
+      .busy_o        (busy_o),
+      .no_desc_o     (no_desc),
+      .overflow_o    (overflow),
+      .timeout_o     (timeout)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,20 +331,20 @@ module cpt_pat
   // Every source of a bit goes through one AND-OR, with selects that come from
   // flops, because this select sits in front of the compare in the capture cycle.
   assign cmp_sel = '{
-    seed_long: cmp_prbs && head.first && prbs_long,
-    seed_short: cmp_prbs && head.first && !prbs_long,
-    run_long: cmp_prbs && !head.first && prbs_long,
-    run_short: cmp_prbs && !head.first && !prbs_long,
-    mpr: !cmp_prbs
-  };
+          seed_long: cmp_prbs && head.first && prbs_long,
+          seed_short: cmp_prbs && head.first && !prbs_long,
+          run_long: cmp_prbs && !head.first && prbs_long,
+          run_short: cmp_prbs && !head.first && !prbs_long,
+          mpr: !cmp_prbs
+      };
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_cmp_prbs
     cpt_pat_prbs u_prbs (
-      .state_i       (cmp_state_q[lane]),
-      .short_bits_o  (cmp_run_prbs[lane].short_bits),
-      .short_state_o (cmp_run_prbs[lane].short_state),
-      .long_bits_o   (cmp_run_prbs[lane].long_bits),
-      .long_state_o  (cmp_run_prbs[lane].long_state)
+        .state_i      (cmp_state_q[lane]),
+        .short_bits_o (cmp_run_prbs[lane].short_bits),
+        .short_state_o(cmp_run_prbs[lane].short_state),
+        .long_bits_o  (cmp_run_prbs[lane].long_bits),
+        .long_state_o (cmp_run_prbs[lane].long_state)
     );
 
     always_comb begin
@@ -356,14 +356,15 @@ module cpt_pat
       end
     end
 
-    assign cmp_prbs_bits[lane] = ({$bits(lane_bits_t){cmp_sel.seed_long}} &
-                                  seed_prbs[lane].long_bits) |
-                                 ({$bits(lane_bits_t){cmp_sel.seed_short}} &
-                                  seed_prbs[lane].short_bits) |
-                                 ({$bits(lane_bits_t){cmp_sel.run_long}} &
-                                  cmp_run_prbs[lane].long_bits) |
-                                 ({$bits(lane_bits_t){cmp_sel.run_short}} &
-                                  cmp_run_prbs[lane].short_bits);
+    assign cmp_prbs_bits[lane] = ({$bits(
+        lane_bits_t
+    ) {cmp_sel.seed_long}} & seed_prbs[lane].long_bits) | ({$bits(
+        lane_bits_t
+    ) {cmp_sel.seed_short}} & seed_prbs[lane].short_bits) | ({$bits(
+        lane_bits_t
+    ) {cmp_sel.run_long}} & cmp_run_prbs[lane].long_bits) | ({$bits(
+        lane_bits_t
+    ) {cmp_sel.run_short}} & cmp_run_prbs[lane].short_bits);
   end
 
   always_comb begin
@@ -391,20 +392,20 @@ module cpt_pat
   // ---------------------------------------------------------------------------
 
   cpt_pat_cmp #(
-    .NumLanes (NumLanes)
+      .NumLanes(NumLanes)
   ) u_cmp (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (cmp_valid),
-    .kind_i      (head.kind),
-    .first_i     (head.first),
-    .last_i      (head.last),
-    .data_i      (cap_data_q),
-    .expect_i    (cmp_expect),
-    .gate_i      (cap_gate_q),
-    .threshold_i (threshold_q),
-    .drop_i      (err_i.valid),
-    .result_o    (result)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (cmp_valid),
+      .kind_i     (head.kind),
+      .first_i    (head.first),
+      .last_i     (head.last),
+      .data_i     (cap_data_q),
+      .expect_i   (cmp_expect),
+      .gate_i     (cap_gate_q),
+      .threshold_i(threshold_q),
+      .drop_i     (err_i.valid),
+      .result_o   (result)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

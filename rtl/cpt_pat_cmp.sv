@@ -9,21 +9,21 @@
 module cpt_pat_cmp
   import cpt_pkg::*;
 #(
-  parameter int unsigned NumLanes = MaxLanes,
-  localparam int unsigned NumBits = NumLanes * LaneBits
+    parameter  int unsigned NumLanes = MaxLanes,
+    localparam int unsigned NumBits  = NumLanes * LaneBits
 ) (
-  input  logic                               clk_i,
-  input  logic                               rst_ni,
-  input  logic                               valid_i,
-  input  desc_kind_e                         kind_i,
-  input  logic                               first_i,
-  input  logic                               last_i,
-  input  logic [BurstBeats-1:0][MaxBits-1:0] data_i,
-  input  logic [BurstBeats-1:0][MaxBits-1:0] expect_i,
-  input  logic [MaxLanes-1:0]                gate_i,
-  input  logic [7:0]                         threshold_i,
-  input  logic                               drop_i,
-  output grp_result_t                        result_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      valid_i,
+    input  desc_kind_e                                kind_i,
+    input  logic                                      first_i,
+    input  logic                                      last_i,
+    input  logic        [BurstBeats-1:0][MaxBits-1:0] data_i,
+    input  logic        [BurstBeats-1:0][MaxBits-1:0] expect_i,
+    input  logic        [  MaxLanes-1:0]              gate_i,
+    input  logic        [           7:0]              threshold_i,
+    input  logic                                      drop_i,
+    output grp_result_t                               result_o
 );
 
   localparam int unsigned CountW = 8;
@@ -32,26 +32,26 @@ module cpt_pat_cmp
   typedef logic [CountW-1:0] count_t;
 
   // Stage 1: per-bit hits and per-lane samples
-  logic                hit_valid_q;
-  logic                hit_first_q;
-  logic                hit_last_q;
-  logic [MaxBits-1:0]  hit_q;
-  logic [MaxLanes-1:0] sample_q;
-  logic [MaxBits-1:0]  hit_d;
-  logic [MaxLanes-1:0] sample_d;
+  logic                       hit_valid_q;
+  logic                       hit_first_q;
+  logic                       hit_last_q;
+  logic        [ MaxBits-1:0] hit_q;
+  logic        [MaxLanes-1:0] sample_q;
+  logic        [ MaxBits-1:0] hit_d;
+  logic        [MaxLanes-1:0] sample_d;
 
   // Stage 2: counts and result
-  logic                           open_q;
-  count_t                         bursts_q;
-  count_t [MaxBits-1:0]           bit_count_q;
-  count_t [MaxLanes-1:0]          lane_count_q;
-  count_t                         bursts_d;
-  count_t [MaxBits-1:0]           bit_count_d;
-  count_t [MaxLanes-1:0]          lane_count_d;
-  logic                           restart;
-  logic [MaxBits-1:0]             bit_pass_d;
-  logic [MaxLanes-1:0]            lane_pass_d;
-  grp_result_t                    result_q;
+  logic                       open_q;
+  count_t                     bursts_q;
+  count_t      [ MaxBits-1:0] bit_count_q;
+  count_t      [MaxLanes-1:0] lane_count_q;
+  count_t                     bursts_d;
+  count_t      [ MaxBits-1:0] bit_count_d;
+  count_t      [MaxLanes-1:0] lane_count_d;
+  logic                       restart;
+  logic        [ MaxBits-1:0] bit_pass_d;
+  logic        [MaxLanes-1:0] lane_pass_d;
+  grp_result_t                result_q;
 
   // Stage 1, in the capture cycle: a burst is clean for a bit when all eight beats match. Leveling
   // feedback takes beat 0 of every bit, and its lane sample is the majority of
@@ -121,12 +121,12 @@ module cpt_pat_cmp
     bursts_d = count_add(bursts_q, 1'b1, restart);
     for (int unsigned bit_idx = 0; bit_idx < MaxBits; bit_idx++) begin
       bit_count_d[bit_idx] = count_add(bit_count_q[bit_idx], hit_q[bit_idx], restart);
-      bit_pass_d[bit_idx] = (bit_idx < NumBits) && meets(bit_count_d[bit_idx], bursts_d,
-                                                         threshold_i);
+      bit_pass_d[bit_idx] = (bit_idx < NumBits) &&
+          meets(bit_count_d[bit_idx], bursts_d, threshold_i);
     end
     for (int unsigned lane = 0; lane < MaxLanes; lane++) begin
       lane_count_d[lane] = count_add(lane_count_q[lane], sample_q[lane], restart);
-      lane_pass_d[lane] = (lane < NumLanes) && meets(lane_count_d[lane], bursts_d, threshold_i);
+      lane_pass_d[lane]  = (lane < NumLanes) && meets(lane_count_d[lane], bursts_d, threshold_i);
     end
   end
 

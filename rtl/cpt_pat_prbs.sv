@@ -9,11 +9,11 @@
 // the caller folds the mode into its own output select.
 
 module cpt_pat_prbs (
-  input  logic [14:0] state_i,
-  output logic [63:0] short_bits_o,
-  output logic [14:0] short_state_o,
-  output logic [63:0] long_bits_o,
-  output logic [14:0] long_state_o
+    input  logic [14:0] state_i,
+    output logic [63:0] short_bits_o,
+    output logic [14:0] short_state_o,
+    output logic [63:0] long_bits_o,
+    output logic [14:0] long_state_o
 );
 
   localparam int unsigned StateW = 15;
@@ -46,14 +46,13 @@ module cpt_pat_prbs (
 
   // PRBS-7 ignores state bits 14:7, because its masks never name them
   assign short_zero = (state_i[ShortW-1:0] == '0);
-  assign long_zero = (state_i == '0);
+  assign long_zero  = (state_i == '0);
 
   // A zero state runs as state 1, whose outputs are mask bit 0
   for (genvar k = 0; k < Steps; k++) begin : g_bit
     assign short_bits_o[k] = short_zero ? ShortMasks[StateW+k][0] :
                                           ^(state_i & ShortMasks[StateW+k]);
-    assign long_bits_o[k] = long_zero ? LongMasks[StateW+k][0] :
-                                        ^(state_i & LongMasks[StateW+k]);
+    assign long_bits_o[k] = long_zero ? LongMasks[StateW+k][0] : ^(state_i & LongMasks[StateW+k]);
   end
 
   // The next state is the last 15 outputs, newest in bit 0

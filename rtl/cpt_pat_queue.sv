@@ -8,23 +8,23 @@
 module cpt_pat_queue
   import cpt_pkg::*;
 #(
-  parameter int unsigned Depth = 32,
-  localparam int unsigned PtrW = $clog2(Depth),
-  localparam int unsigned CountW = PtrW + 1
+    parameter  int unsigned Depth  = 32,
+    localparam int unsigned PtrW   = $clog2(Depth),
+    localparam int unsigned CountW = PtrW + 1
 ) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  input  desc_t      desc_i,
-  input  logic       cap_valid_i,
-  input  logic [7:0] timeout_i,
-  input  logic       err_i,
-  output desc_t      head_o,
-  output logic       head_discard_o,
-  output logic       pop_o,
-  output logic       busy_o,
-  output logic       no_desc_o,
-  output logic       overflow_o,
-  output logic       timeout_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  desc_t       desc_i,
+    input  logic        cap_valid_i,
+    input  logic  [7:0] timeout_i,
+    input  logic        err_i,
+    output desc_t       head_o,
+    output logic        head_discard_o,
+    output logic        pop_o,
+    output logic        busy_o,
+    output logic        no_desc_o,
+    output logic        overflow_o,
+    output logic        timeout_o
 );
 
   // Issue time wraps at twice the largest timeout, so one compare per cycle is exact
@@ -37,26 +37,26 @@ module cpt_pat_queue
     logic [TimeW-1:0] time_stamp;
   } entry_t;
 
-  entry_t [Depth-1:0] entry_q;
-  entry_t             new_entry;
-  entry_t             head_q;
-  entry_t             head_d;
-  logic [PtrW-1:0]    rd_ptr_q;
-  logic [PtrW-1:0]    rd_ptr_d;
-  logic [PtrW-1:0]    rd_ptr_next;
-  logic [PtrW-1:0]    wr_ptr_q;
-  logic [CountW-1:0]  count_q;
-  logic [CountW-1:0]  count_d;
-  logic [CountW-1:0]  discard_q;
-  logic [CountW-1:0]  discard_d;
-  logic [TimeW-1:0]   now_q;
-  logic [TimeW-1:0]   age;
-  logic               full;
-  logic               empty;
-  logic               want_push;
-  logic               push;
-  logic               pop;
-  logic               expired;
+  entry_t [ Depth-1:0] entry_q;
+  entry_t              new_entry;
+  entry_t              head_q;
+  entry_t              head_d;
+  logic   [  PtrW-1:0] rd_ptr_q;
+  logic   [  PtrW-1:0] rd_ptr_d;
+  logic   [  PtrW-1:0] rd_ptr_next;
+  logic   [  PtrW-1:0] wr_ptr_q;
+  logic   [CountW-1:0] count_q;
+  logic   [CountW-1:0] count_d;
+  logic   [CountW-1:0] discard_q;
+  logic   [CountW-1:0] discard_d;
+  logic   [ TimeW-1:0] now_q;
+  logic   [ TimeW-1:0] age;
+  logic                full;
+  logic                empty;
+  logic                want_push;
+  logic                push;
+  logic                pop;
+  logic                expired;
 
   assign full = (count_q == CountW'(Depth));
   assign empty = (count_q == '0);
@@ -79,11 +79,11 @@ module cpt_pat_queue
 
   // Entry storage
   assign new_entry = '{
-    kind: desc_i.kind,
-    first: desc_i.first,
-    last: desc_i.last,
-    time_stamp: now_q
-  };
+          kind: desc_i.kind,
+          first: desc_i.first,
+          last: desc_i.last,
+          time_stamp: now_q
+      };
 
   always_ff @(posedge clk_i) begin
     if (push) begin
@@ -152,16 +152,16 @@ module cpt_pat_queue
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_ptr_q <= '0;
-      wr_ptr_q <= '0;
-      count_q <= '0;
+      rd_ptr_q  <= '0;
+      wr_ptr_q  <= '0;
+      count_q   <= '0;
       discard_q <= '0;
     end else begin
       rd_ptr_q <= rd_ptr_d;
       if (push) begin
         wr_ptr_q <= wr_ptr_q + 1'b1;
       end
-      count_q <= count_d;
+      count_q   <= count_d;
       discard_q <= discard_d;
     end
   end

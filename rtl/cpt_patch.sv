@@ -10,125 +10,125 @@ module cpt_patch
   import cpt_pkg::*;
   import cpt_patch_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // Register window
-  input  sub_req_t sub_req_i,
-  output sub_rsp_t sub_rsp_o,
+    // Register window
+    input  sub_req_t sub_req_i,
+    output sub_rsp_t sub_rsp_o,
 
-  // Overlay bank ports
-  output logic [1:0]            bank_en_o,
-  output logic [1:0]            bank_we_o,
-  output logic [1:0][OvlAw-1:0] bank_addr_o,
-  output logic [1:0][31:0]      bank_wdata_o,
-  input  logic [1:0][31:0]      bank_rdata_i,
+    // Overlay bank ports
+    output logic [1:0]            bank_en_o,
+    output logic [1:0]            bank_we_o,
+    output logic [1:0][OvlAw-1:0] bank_addr_o,
+    output logic [1:0][     31:0] bank_wdata_o,
+    input  logic [1:0][     31:0] bank_rdata_i,
 
-  // Fetch from the active bank
-  input  logic             fetch_en_i,
-  input  logic [OvlAw-1:0] fetch_addr_i,
-  output logic [WordW-1:0] fetch_data_o,
+    // Fetch from the active bank
+    input  logic             fetch_en_i,
+    input  logic [OvlAw-1:0] fetch_addr_i,
+    output logic [WordW-1:0] fetch_data_o,
 
-  // Redirect lookup
-  input  logic [NumCand-1:0][RomAw-1:0] cam_key_i,
-  output cam_result_t [NumCand-1:0]     cam_result_o,
+    // Redirect lookup
+    input  logic        [NumCand-1:0][RomAw-1:0] cam_key_i,
+    output cam_result_t [NumCand-1:0]            cam_result_o,
 
-  // Safe point and swap
-  input  logic seq_safe_i,
-  input  logic win_idle_i,
-  input  logic wb_empty_i,
-  output logic swap_o,
+    // Safe point and swap
+    input  logic seq_safe_i,
+    input  logic win_idle_i,
+    input  logic wb_empty_i,
+    output logic swap_o,
 
-  // Fallback
-  input  err_t err_i,
-  input  logic in_patched_i,
+    // Fallback
+    input err_t err_i,
+    input logic in_patched_i,
 
-  output logic [PatchEvFallback:0] evt_o
+    output logic [PatchEvFallback:0] evt_o
 );
 
   localparam int unsigned OvlBanks = 2;
   localparam int unsigned EvtW = PatchEvFallback + 1;
 
   // Bank state
-  logic        active_q;
-  logic        active_d;
-  logic        shadow;
-  logic        loaded_q;
-  logic        loaded_d;
-  logic [31:0] active_version_q;
-  logic [31:0] active_version_d;
-  logic        redirect_q;
-  logic        redirect_d;
-  logic        fallback_q;
-  logic        fallback_d;
+  logic                           active_q;
+  logic                           active_d;
+  logic                           shadow;
+  logic                           loaded_q;
+  logic                           loaded_d;
+  logic          [          31:0] active_version_q;
+  logic          [          31:0] active_version_d;
+  logic                           redirect_q;
+  logic                           redirect_d;
+  logic                           fallback_q;
+  logic                           fallback_d;
 
   // Lifecycle
-  patch_state_e  state_q;
-  patch_state_e  state_d;
-  patch_state_e  base_state;
-  patch_reject_e cause_q;
-  patch_reject_e cause_d;
-  logic          locked;
-  logic [31:0]   crc_seen_q;
-  logic [31:0]   crc_seen_d;
-  logic [EvtW-1:0] evt_q;
-  logic [EvtW-1:0] evt_d;
+  patch_state_e                   state_q;
+  patch_state_e                   state_d;
+  patch_state_e                   base_state;
+  patch_reject_e                  cause_q;
+  patch_reject_e                  cause_d;
+  logic                           locked;
+  logic          [          31:0] crc_seen_q;
+  logic          [          31:0] crc_seen_d;
+  logic          [      EvtW-1:0] evt_q;
+  logic          [      EvtW-1:0] evt_d;
 
   // Shadow header
-  patch_header_t header_q;
+  patch_header_t                  header_q;
 
   // Register window
-  logic             access;
-  logic             aligned;
-  logic             sel_image;
-  logic             sel_cam;
-  logic [SubAw-1:0] reg_offset;
-  logic             reg_known;
-  logic             reg_writable;
-  logic             shadow_reg;
-  logic             write_ok;
-  logic             refuse;
-  logic [31:0]      reg_rdata;
-  logic             ctrl_write;
-  logic             activate;
-  logic             cancel;
-  logic             fw_disable;
-  logic             rsp_ready_q;
-  logic             rsp_err_q;
-  logic             rsp_ram_q;
-  logic             rsp_bank_q;
-  logic [31:0]      rsp_rdata_q;
+  logic                           access;
+  logic                           aligned;
+  logic                           sel_image;
+  logic                           sel_cam;
+  logic          [     SubAw-1:0] reg_offset;
+  logic                           reg_known;
+  logic                           reg_writable;
+  logic                           shadow_reg;
+  logic                           write_ok;
+  logic                           refuse;
+  logic          [          31:0] reg_rdata;
+  logic                           ctrl_write;
+  logic                           activate;
+  logic                           cancel;
+  logic                           fw_disable;
+  logic                           rsp_ready_q;
+  logic                           rsp_err_q;
+  logic                           rsp_ram_q;
+  logic                           rsp_bank_q;
+  logic          [          31:0] rsp_rdata_q;
 
   // Shadow RAM port
-  logic             apb_image_en;
-  logic             apb_image_we;
-  logic [OvlAw-1:0] image_index;
-  logic             shadow_en;
-  logic             shadow_we;
-  logic [OvlAw-1:0] shadow_addr;
-  logic             fetch_bank_q;
+  logic                           apb_image_en;
+  logic                           apb_image_we;
+  logic          [     OvlAw-1:0] image_index;
+  logic                           shadow_en;
+  logic                           shadow_we;
+  logic          [     OvlAw-1:0] shadow_addr;
+  logic                           fetch_bank_q;
 
   // CAM
-  logic                        cam_wr_en;
-  cam_entry_t [CamEntries-1:0] shadow_entries;
-  logic [CamIdxW-1:0]          cam_index;
-  cam_entry_t                  cam_read_entry;
+  logic                           cam_wr_en;
+  cam_entry_t    [CamEntries-1:0] shadow_entries;
+  logic          [   CamIdxW-1:0] cam_index;
+  cam_entry_t                     cam_read_entry;
 
   // Verification
-  logic          verify_start;
-  logic          verify_cancel;
-  logic          verify_ram_en;
-  logic [OvlAw-1:0] verify_ram_addr;
-  logic          verify_busy;
-  logic          verify_done;
-  logic          verify_pass;
-  patch_reject_e verify_cause;
-  logic [31:0]   verify_crc;
+  logic                           verify_start;
+  logic                           verify_cancel;
+  logic                           verify_ram_en;
+  logic          [     OvlAw-1:0] verify_ram_addr;
+  logic                           verify_busy;
+  logic                           verify_done;
+  logic                           verify_pass;
+  patch_reject_e                  verify_cause;
+  logic          [          31:0] verify_crc;
 
   // Swap and fallback
-  logic fault;
+  logic                           fault;
 
-  patch_status_t status;
+  patch_status_t                  status;
 
   assign shadow = !active_q;
   assign locked = (state_q == PatchVerify) || (state_q == PatchPending);
@@ -157,7 +157,7 @@ module cpt_patch
       end
       PatchStatusOffset, PatchActiveVersionOffset, PatchCrcSeenOffset: begin
         reg_writable = 1'b0;
-        shadow_reg = 1'b0;
+        shadow_reg   = 1'b0;
       end
       PatchVersionOffset, PatchRomIdOffset, PatchWordsOffset, PatchCrcOffset: ;
       default: begin
@@ -221,23 +221,23 @@ module cpt_patch
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rsp_ready_q <= 1'b0;
-      rsp_err_q <= 1'b0;
-      rsp_ram_q <= 1'b0;
-      rsp_bank_q <= 1'b0;
+      rsp_err_q   <= 1'b0;
+      rsp_ram_q   <= 1'b0;
+      rsp_bank_q  <= 1'b0;
       rsp_rdata_q <= '0;
     end else begin
       rsp_ready_q <= access;
       if (access) begin
-        rsp_err_q <= refuse;
-        rsp_ram_q <= apb_image_en && !sub_req_i.write;
-        rsp_bank_q <= shadow;
+        rsp_err_q   <= refuse;
+        rsp_ram_q   <= apb_image_en && !sub_req_i.write;
+        rsp_bank_q  <= shadow;
         rsp_rdata_q <= (sub_req_i.write || refuse || !reg_known) ? '0 : reg_rdata;
       end
     end
   end
 
   assign sub_rsp_o.ready = rsp_ready_q;
-  assign sub_rsp_o.err = rsp_ready_q && rsp_err_q;
+  assign sub_rsp_o.err   = rsp_ready_q && rsp_err_q;
   assign sub_rsp_o.rdata = rsp_ram_q ? bank_rdata_i[rsp_bank_q] : rsp_rdata_q;
 
   // Shadow header
@@ -304,39 +304,39 @@ module cpt_patch
   assign cam_wr_en = write_ok && sel_cam;
 
   cpt_patch_cam u_cam (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .active_i      (active_q),
-    .redirect_en_i (redirect_q),
-    .wr_en_i       (cam_wr_en),
-    .wr_index_i    (cam_index),
-    .wr_high_i     (sub_req_i.addr[2]),
-    .wr_data_i     (sub_req_i.wdata),
-    .shadow_o      (shadow_entries),
-    .key_i         (cam_key_i),
-    .result_o      (cam_result_o)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .active_i     (active_q),
+      .redirect_en_i(redirect_q),
+      .wr_en_i      (cam_wr_en),
+      .wr_index_i   (cam_index),
+      .wr_high_i    (sub_req_i.addr[2]),
+      .wr_data_i    (sub_req_i.wdata),
+      .shadow_o     (shadow_entries),
+      .key_i        (cam_key_i),
+      .result_o     (cam_result_o)
   );
 
-  assign verify_start = activate;
+  assign verify_start  = activate;
   assign verify_cancel = cancel && (state_q == PatchVerify);
 
   cpt_patch_verify u_verify (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .start_i          (verify_start),
-    .cancel_i         (verify_cancel),
-    .header_i         (header_q),
-    .active_version_i (active_version_q),
-    .entries_i        (shadow_entries),
-    .port_free_i      (!apb_image_en),
-    .ram_en_o         (verify_ram_en),
-    .ram_addr_o       (verify_ram_addr),
-    .ram_rdata_i      (bank_rdata_i[shadow]),
-    .busy_o           (verify_busy),
-    .done_o           (verify_done),
-    .pass_o           (verify_pass),
-    .cause_o          (verify_cause),
-    .crc_o            (verify_crc)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .start_i         (verify_start),
+      .cancel_i        (verify_cancel),
+      .header_i        (header_q),
+      .active_version_i(active_version_q),
+      .entries_i       (shadow_entries),
+      .port_free_i     (!apb_image_en),
+      .ram_en_o        (verify_ram_en),
+      .ram_addr_o      (verify_ram_addr),
+      .ram_rdata_i     (bank_rdata_i[shadow]),
+      .busy_o          (verify_busy),
+      .done_o          (verify_done),
+      .pass_o          (verify_pass),
+      .cause_o         (verify_cause),
+      .crc_o           (verify_crc)
   );
 
   // ---------------------------------------------------------------------------
@@ -344,7 +344,7 @@ module cpt_patch
   // ---------------------------------------------------------------------------
 
   assign swap_o = (state_q == PatchPending) && seq_safe_i && win_idle_i && wb_empty_i;
-  assign fault = err_i.valid && in_patched_i && is_cf_fault(err_i.cls);
+  assign fault  = err_i.valid && in_patched_i && is_cf_fault(err_i.cls);
 
   always_comb begin
     if (!loaded_q) begin

@@ -10,42 +10,42 @@ module cpt_patch_cam
   import cpt_pkg::*;
   import cpt_patch_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic active_i,
-  input  logic redirect_en_i,
+    input logic active_i,
+    input logic redirect_en_i,
 
-  // Shadow write from the register window
-  input  logic               wr_en_i,
-  input  logic [CamIdxW-1:0] wr_index_i,
-  input  logic               wr_high_i,
-  input  logic [31:0]        wr_data_i,
+    // Shadow write from the register window
+    input logic               wr_en_i,
+    input logic [CamIdxW-1:0] wr_index_i,
+    input logic               wr_high_i,
+    input logic [       31:0] wr_data_i,
 
-  output cam_entry_t [CamEntries-1:0] shadow_o,
+    output cam_entry_t [CamEntries-1:0] shadow_o,
 
-  // Lookup
-  input  logic [NumCand-1:0][RomAw-1:0] key_i,
-  output cam_result_t [NumCand-1:0]     result_o
+    // Lookup
+    input  logic        [NumCand-1:0][RomAw-1:0] key_i,
+    output cam_result_t [NumCand-1:0]            result_o
 );
 
   localparam int unsigned CamBanks = 2;
 
-  cam_entry_t [CamBanks-1:0][CamEntries-1:0] cam_q;
-  cam_entry_t [CamEntries-1:0]               active_entries;
-  logic [CamEntries-1:0]                     entry_live;
-  logic [NumCand-1:0][CamEntries-1:0]        match;
-  logic                                      shadow;
+  cam_entry_t [  CamBanks-1:0][CamEntries-1:0] cam_q;
+  cam_entry_t [CamEntries-1:0]                 active_entries;
+  logic       [CamEntries-1:0]                 entry_live;
+  logic       [   NumCand-1:0][CamEntries-1:0] match;
+  logic                                        shadow;
 
   // The register words carry unused bits that are never stored
   /* verilator lint_off UNUSEDSIGNAL */
-  cam_lo_t                                   wr_lo;
-  cam_hi_t                                   wr_hi;
+  cam_lo_t                                     wr_lo;
+  cam_hi_t                                     wr_hi;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign shadow = !active_i;
-  assign wr_lo = cam_lo_t'(wr_data_i);
-  assign wr_hi = cam_hi_t'(wr_data_i);
+  assign wr_lo  = cam_lo_t'(wr_data_i);
+  assign wr_hi  = cam_hi_t'(wr_data_i);
 
   // Shadow write
   always_ff @(posedge clk_i or negedge rst_ni) begin

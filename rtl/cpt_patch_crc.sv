@@ -3,12 +3,12 @@
 `include "cpt_assert.svh"
 
 module cpt_patch_crc (
-  input  logic        clk_i,
-  input  logic        rst_ni,
-  input  logic        init_i,
-  input  logic        valid_i,
-  input  logic [31:0] data_i,
-  output logic [31:0] crc_o
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    input  logic        init_i,
+    input  logic        valid_i,
+    input  logic [31:0] data_i,
+    output logic [31:0] crc_o
 );
 
   localparam logic [31:0] CrcPoly = 32'hEDB8_8320;

@@ -11,27 +11,27 @@ module cpt_patch_verify
   import cpt_pkg::*;
   import cpt_patch_pkg::*;
 (
-  input  logic clk_i,
-  input  logic rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  input  logic start_i,
-  input  logic cancel_i,
+    input logic start_i,
+    input logic cancel_i,
 
-  input  patch_header_t               header_i,
-  input  logic [31:0]                 active_version_i,
-  input  cam_entry_t [CamEntries-1:0] entries_i,
+    input patch_header_t                  header_i,
+    input logic          [          31:0] active_version_i,
+    input cam_entry_t    [CamEntries-1:0] entries_i,
 
-  // Shadow bank read port, free unless the register window holds it
-  input  logic             port_free_i,
-  output logic             ram_en_o,
-  output logic [OvlAw-1:0] ram_addr_o,
-  input  logic [31:0]      ram_rdata_i,
+    // Shadow bank read port, free unless the register window holds it
+    input  logic             port_free_i,
+    output logic             ram_en_o,
+    output logic [OvlAw-1:0] ram_addr_o,
+    input  logic [     31:0] ram_rdata_i,
 
-  output logic          busy_o,
-  output logic          done_o,
-  output logic          pass_o,
-  output patch_reject_e cause_o,
-  output logic [31:0]   crc_o
+    output logic                 busy_o,
+    output logic                 done_o,
+    output logic                 pass_o,
+    output patch_reject_e        cause_o,
+    output logic          [31:0] crc_o
 );
 
   typedef enum logic [1:0] {
@@ -50,53 +50,53 @@ module cpt_patch_verify
   localparam logic [RomAw-1:0] ProtSpan = cpt_ucode_pkg::ProtHi - cpt_ucode_pkg::ProtLo;
 
   // Header checks, taken at start
-  logic                 size_ok;
-  logic                 size_ok_q;
-  logic                 rom_id_ok_q;
-  logic                 version_ok_q;
-  logic [ImageLenW-1:0] image_len_q;
-  logic [OvlAw-1:0]     last_image_q;
+  logic                         size_ok;
+  logic                         size_ok_q;
+  logic                         rom_id_ok_q;
+  logic                         version_ok_q;
+  logic       [  ImageLenW-1:0] image_len_q;
+  logic       [      OvlAw-1:0] last_image_q;
 
   // Word stream
-  stream_e                stream_q;
-  stream_e                stream_d;
-  logic [OvlAw-1:0]       image_index_q;
-  logic [CamWordIdxW-1:0] cam_word_q;
-  logic                   issue_image;
-  logic                   issue_cam;
-  logic                   issue_last;
-  cam_entry_t             cam_entry;
-  logic [31:0]            cam_data;
+  stream_e                      stream_q;
+  stream_e                      stream_d;
+  logic       [      OvlAw-1:0] image_index_q;
+  logic       [CamWordIdxW-1:0] cam_word_q;
+  logic                         issue_image;
+  logic                         issue_cam;
+  logic                         issue_last;
+  cam_entry_t                   cam_entry;
+  logic       [           31:0] cam_data;
 
   // Read data stage
-  logic        read_image_q;
-  logic        read_cam_q;
-  logic        read_last_q;
-  logic [31:0] read_cam_data_q;
+  logic                         read_image_q;
+  logic                         read_cam_q;
+  logic                         read_last_q;
+  logic       [           31:0] read_cam_data_q;
 
   // CRC input stage
-  logic        feed_valid_q;
-  logic        feed_last_q;
-  logic [31:0] feed_data_q;
-  logic        crc_done_q;
+  logic                         feed_valid_q;
+  logic                         feed_last_q;
+  logic       [           31:0] feed_data_q;
+  logic                         crc_done_q;
 
   // Entry walk
-  logic               walk_q;
-  logic [CamIdxW-1:0] walk_index_q;
-  logic               probe_valid_q;
-  logic [CamIdxW-1:0] probe_index_q;
-  logic               probe_entry_q;
-  logic [RomAw-1:0]   probe_addr_q;
-  logic [OvlAw-1:0]   probe_offset_q;
-  logic               walk_done_q;
-  logic               offset_bad_q;
-  logic               dup_q;
-  logic               protected_q;
-  logic               probe_dup;
-  logic               probe_offset_bad;
-  logic               probe_protected;
+  logic                         walk_q;
+  logic       [    CamIdxW-1:0] walk_index_q;
+  logic                         probe_valid_q;
+  logic       [    CamIdxW-1:0] probe_index_q;
+  logic                         probe_entry_q;
+  logic       [      RomAw-1:0] probe_addr_q;
+  logic       [      OvlAw-1:0] probe_offset_q;
+  logic                         walk_done_q;
+  logic                         offset_bad_q;
+  logic                         dup_q;
+  logic                         protected_q;
+  logic                         probe_dup;
+  logic                         probe_offset_bad;
+  logic                         probe_protected;
 
-  logic crc_ok;
+  logic                         crc_ok;
 
   assign size_ok = (header_i.words != '0) && (header_i.words <= OvlWords);
 
@@ -135,7 +135,7 @@ module cpt_patch_verify
         issue_cam = 1'b1;
         if (cam_word_q == LastCamWord) begin
           issue_last = 1'b1;
-          stream_d = StreamDrain;
+          stream_d   = StreamDrain;
         end
       end
       StreamDrain: begin
@@ -155,7 +155,7 @@ module cpt_patch_verify
   end
 
   assign cam_entry = entries_i[cam_word_q[CamWordIdxW-1:1]];
-  assign cam_data = cam_word_q[0] ? cam_hi_word(cam_entry) : cam_lo_word(cam_entry);
+  assign cam_data  = cam_word_q[0] ? cam_hi_word(cam_entry) : cam_lo_word(cam_entry);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -178,7 +178,7 @@ module cpt_patch_verify
     end
   end
 
-  assign ram_en_o = issue_image && !cancel_i;
+  assign ram_en_o   = issue_image && !cancel_i;
   assign ram_addr_o = image_index_q;
 
   // Read data, then a register in front of the CRC to keep the RAM output
@@ -195,14 +195,14 @@ module cpt_patch_verify
       crc_done_q <= 1'b0;
     end else begin
       read_image_q <= issue_image && !cancel_i;
-      read_cam_q <= issue_cam && !cancel_i;
-      read_last_q <= issue_last && !cancel_i;
+      read_cam_q   <= issue_cam && !cancel_i;
+      read_last_q  <= issue_last && !cancel_i;
       if (issue_cam) begin
         read_cam_data_q <= cam_data;
       end
 
       feed_valid_q <= (read_image_q || read_cam_q) && !cancel_i;
-      feed_last_q <= read_last_q && !cancel_i;
+      feed_last_q  <= read_last_q && !cancel_i;
       if (read_image_q || read_cam_q) begin
         feed_data_q <= read_image_q ? ram_rdata_i : read_cam_data_q;
       end
@@ -212,12 +212,12 @@ module cpt_patch_verify
   end
 
   cpt_patch_crc u_crc (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .init_i  (start_i),
-    .valid_i (feed_valid_q),
-    .data_i  (feed_data_q),
-    .crc_o   (crc_o)
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .init_i (start_i),
+      .valid_i(feed_valid_q),
+      .data_i (feed_data_q),
+      .crc_o  (crc_o)
   );
 
   // Entry walk: one entry per cycle is registered, then compared against all
@@ -259,11 +259,11 @@ module cpt_patch_verify
     end else begin
       probe_valid_q <= walk_q;
       if (walk_q) begin
-        probe_entry_q <= entries_i[walk_index_q].valid;
-        probe_addr_q <= entries_i[walk_index_q].rom_addr;
+        probe_entry_q  <= entries_i[walk_index_q].valid;
+        probe_addr_q   <= entries_i[walk_index_q].rom_addr;
         probe_offset_q <= entries_i[walk_index_q].ovl_offset;
-        probe_index_q <= walk_index_q;
-        walk_index_q <= walk_index_q + CamIdxW'(1);
+        probe_index_q  <= walk_index_q;
+        walk_index_q   <= walk_index_q + CamIdxW'(1);
         if (walk_index_q == LastEntry) begin
           walk_q <= 1'b0;
         end

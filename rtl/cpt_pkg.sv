@@ -65,45 +65,45 @@ package cpt_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [4:0] {
-    OpIllegal0 = 5'h00,
-    OpSigD     = 5'h01,
-    OpSigS     = 5'h02,
-    OpSigA     = 5'h03,
-    OpAlu      = 5'h04,
-    OpAluI     = 5'h05,
-    OpLi       = 5'h06,
-    OpMovR     = 5'h07,
-    OpMovW     = 5'h08,
-    OpRamRd    = 5'h09,
-    OpRamWr    = 5'h0A,
-    OpStat     = 5'h0B,
-    OpMrs      = 5'h0C,
-    OpDcmd     = 5'h0D,
-    OpGroup    = 5'h0E,
-    OpLoop     = 5'h0F,
+    OpIllegal0  = 5'h00,
+    OpSigD      = 5'h01,
+    OpSigS      = 5'h02,
+    OpSigA      = 5'h03,
+    OpAlu       = 5'h04,
+    OpAluI      = 5'h05,
+    OpLi        = 5'h06,
+    OpMovR      = 5'h07,
+    OpMovW      = 5'h08,
+    OpRamRd     = 5'h09,
+    OpRamWr     = 5'h0A,
+    OpStat      = 5'h0B,
+    OpMrs       = 5'h0C,
+    OpDcmd      = 5'h0D,
+    OpGroup     = 5'h0E,
+    OpLoop      = 5'h0F,
     OpSetCommit = 5'h10,
-    OpWinRel   = 5'h11,
-    OpSweep    = 5'h12,
-    OpTrack    = 5'h13,
+    OpWinRel    = 5'h11,
+    OpSweep     = 5'h12,
+    OpTrack     = 5'h13,
     OpIllegal14 = 5'h14,
     OpIllegal15 = 5'h15,
     OpIllegal16 = 5'h16,
-    OpHalt     = 5'h17,
-    OpJmp      = 5'h18,
-    OpBr       = 5'h19,
-    OpBrLoop   = 5'h1A,
-    OpCall     = 5'h1B,
-    OpRet      = 5'h1C,
+    OpHalt      = 5'h17,
+    OpJmp       = 5'h18,
+    OpBr        = 5'h19,
+    OpBrLoop    = 5'h1A,
+    OpCall      = 5'h1B,
+    OpRet       = 5'h1C,
     OpWaitTimer = 5'h1D,
     OpWaitEvent = 5'h1E,
-    OpWinReq   = 5'h1F
+    OpWinReq    = 5'h1F
   } opcode_e;
 
   // Generic view: parity, opcode, 26 operand bits
   typedef struct packed {
-    logic          parity;
-    opcode_e       opcode;
-    logic [25:0]   operand;
+    logic        parity;
+    opcode_e     opcode;
+    logic [25:0] operand;
   } insn_t;
 
   // SIGD, SIGS, SIGA
@@ -255,23 +255,23 @@ package cpt_pkg;
 
   // SWEEP: start the sweep engine; parameters come from edge unit registers
   typedef struct packed {
-    logic          parity;
-    opcode_e       opcode;
-    sweep_mode_e   mode;
-    logic [21:0]   unused;
+    logic        parity;
+    opcode_e     opcode;
+    sweep_mode_e mode;
+    logic [21:0] unused;
   } insn_sweep_t;
 
   typedef enum logic [3:0] {
-    CondZero    = 4'd0,
-    CondNotZero = 4'd1,
-    CondLess    = 4'd2,
-    CondGeq     = 4'd3,
-    CondCapAll  = 4'd4,
+    CondZero      = 4'd0,
+    CondNotZero   = 4'd1,
+    CondLess      = 4'd2,
+    CondGeq       = 4'd3,
+    CondCapAll    = 4'd4,
     CondCapNotAll = 4'd5,
-    CondCapAny  = 4'd6,
-    CondCapNone = 4'd7,
-    CondGrant   = 4'd8,
-    CondNoGrant = 4'd9
+    CondCapAny    = 4'd6,
+    CondCapNone   = 4'd7,
+    CondGrant     = 4'd8,
+    CondNoGrant   = 4'd9
   } cond_e;
 
   // JMP, BR, BLC and CALL
@@ -395,13 +395,13 @@ package cpt_pkg;
   // ---------------------------------------------------------------------------
 
   typedef enum logic [3:0] {
-    SpaceSeq   = 4'd0,
-    SpacePhy   = 4'd1,
-    SpaceEdge  = 4'd2,
-    SpacePat   = 4'd3,
-    SpaceCfc   = 4'd4,
-    SpaceRegs  = 4'd5,
-    SpaceDce   = 4'd6
+    SpaceSeq  = 4'd0,
+    SpacePhy  = 4'd1,
+    SpaceEdge = 4'd2,
+    SpacePat  = 4'd3,
+    SpaceCfc  = 4'd4,
+    SpaceRegs = 4'd5,
+    SpaceDce  = 4'd6
   } space_e;
 
   typedef struct packed {
@@ -425,10 +425,10 @@ package cpt_pkg;
   } phy_sel_e;
 
   typedef struct packed {
-    phy_class_e  cls;
-    phy_sel_e    sel;
-    logic        unused;
-    logic [5:0]  index;
+    phy_class_e cls;
+    phy_sel_e   sel;
+    logic       unused;
+    logic [5:0] index;
   } phy_index_t;
 
   // SpaceSeq indices
@@ -560,12 +560,12 @@ package cpt_pkg;
 
   // One word as it leaves decode for execute
   typedef struct packed {
-    logic              valid;
-    logic [PcW-1:0]    pc;
-    logic [WordW-1:0]  word;
-    logic              redirect;
+    logic               valid;
+    logic [PcW-1:0]     pc;
+    logic [WordW-1:0]   word;
+    logic               redirect;
     logic [BlkOffW-1:0] redirect_offset;
-    logic [SigW-1:0]   redirect_sig;
+    logic [SigW-1:0]    redirect_sig;
   } cfc_word_t;
 
   // Execute-stage events
@@ -618,11 +618,11 @@ package cpt_pkg;
 
   typedef struct packed {
     logic [NumErrClasses-1:0][ErrCntW-1:0] count;
-    err_class_e     first_cls;
-    logic [PcW-1:0] first_pc;
-    err_class_e     last_cls;
-    logic [PcW-1:0] last_pc;
-    logic           logged;
+    err_class_e                            first_cls;
+    logic [PcW-1:0]                        first_pc;
+    err_class_e                            last_cls;
+    logic [PcW-1:0]                        last_pc;
+    logic                                  logged;
   } cfc_stat_t;
 
   // ---------------------------------------------------------------------------
@@ -660,14 +660,14 @@ package cpt_pkg;
   localparam int unsigned PatchEvFallback = 3;
 
   typedef enum logic [3:0] {
-    RejNone     = 4'd0,
-    RejCrc      = 4'd1,
-    RejRomId    = 4'd2,
-    RejVersion  = 4'd3,
-    RejOffset   = 4'd4,
-    RejDupAddr  = 4'd5,
+    RejNone      = 4'd0,
+    RejCrc       = 4'd1,
+    RejRomId     = 4'd2,
+    RejVersion   = 4'd3,
+    RejOffset    = 4'd4,
+    RejDupAddr   = 4'd5,
     RejProtected = 4'd6,
-    RejSize     = 4'd7
+    RejSize      = 4'd7
   } patch_reject_e;
 
   // ---------------------------------------------------------------------------
@@ -687,14 +687,14 @@ package cpt_pkg;
   } dfi_cmd_t;
 
   localparam dfi_cmd_t DfiDeselect = '{
-    cs_n: 1'b1,
-    act_n: 1'b1,
-    address: 18'h3FFFF,
-    bg: 2'b00,
-    ba: 2'b00,
-    cke: 1'b1,
-    odt: 1'b0,
-    reset_n: 1'b1
+      cs_n: 1'b1,
+      act_n: 1'b1,
+      address: 18'h3FFFF,
+      bg: 2'b00,
+      ba: 2'b00,
+      cke: 1'b1,
+      odt: 1'b0,
+      reset_n: 1'b1
   };
 
   // Address bits 16, 15 and 14 carry RAS_n, CAS_n and WE_n when act_n is high
@@ -735,9 +735,9 @@ package cpt_pkg;
   } dce_req_t;
 
   typedef struct packed {
-    logic             valid;
-    win_kind_e        kind;
-    logic [15:0]      bound;
+    logic        valid;
+    win_kind_e   kind;
+    logic [15:0] bound;
   } win_req_t;
 
   typedef struct packed {
@@ -777,10 +777,10 @@ package cpt_pkg;
   // ---------------------------------------------------------------------------
 
   typedef struct packed {
-    logic              valid;
-    logic              write;
-    logic [SubAw-1:0]  addr;
-    logic [31:0]       wdata;
+    logic             valid;
+    logic             write;
+    logic [SubAw-1:0] addr;
+    logic [31:0]      wdata;
   } sub_req_t;
 
   typedef struct packed {

@@ -8,59 +8,59 @@
 module cpt_regs
   import cpt_pkg::*;
 #(
-  parameter bit PatchEnable = 1'b1,
-  parameter bit EccEnable = 1'b1,
-  localparam int unsigned NumLanes = EccEnable ? 5 : 4,
-  localparam int unsigned NumBits = NumLanes * LaneBits
+    parameter bit PatchEnable = 1'b1,
+    parameter bit EccEnable = 1'b1,
+    localparam int unsigned NumLanes = EccEnable ? 5 : 4,
+    localparam int unsigned NumBits = NumLanes * LaneBits
 ) (
-  input  logic              clk_i,
-  input  logic              rst_ni,
+    input logic clk_i,
+    input logic rst_ni,
 
-  // APB4 slave
-  input  logic              psel_i,
-  input  logic              penable_i,
-  input  logic              pwrite_i,
-  input  logic [ApbAw-1:0]  paddr_i,
-  input  logic [ApbDw-1:0]  pwdata_i,
-  input  logic [3:0]        pstrb_i,
-  input  logic [2:0]        pprot_i,
-  output logic [ApbDw-1:0]  prdata_o,
-  output logic              pready_o,
-  output logic              pslverr_o,
+    // APB4 slave
+    input  logic             psel_i,
+    input  logic             penable_i,
+    input  logic             pwrite_i,
+    input  logic [ApbAw-1:0] paddr_i,
+    input  logic [ApbDw-1:0] pwdata_i,
+    input  logic [      3:0] pstrb_i,
+    input  logic [      2:0] pprot_i,
+    output logic [ApbDw-1:0] prdata_o,
+    output logic             pready_o,
+    output logic             pslverr_o,
 
-  output logic              irq_o,
+    output logic irq_o,
 
-  // Windows
-  output sub_req_t          patch_req_o,
-  input  sub_rsp_t          patch_rsp_i,
-  output sub_req_t          res_req_o,
-  input  sub_rsp_t          res_rsp_i,
+    // Windows
+    output sub_req_t patch_req_o,
+    input  sub_rsp_t patch_rsp_i,
+    output sub_req_t res_req_o,
+    input  sub_rsp_t res_rsp_i,
 
-  // Configuration
-  output dce_cfg_t          dce_cfg_o,
-  output track_cfg_t        track_cfg_o,
-  output cfc_cfg_t          cfc_cfg_o,
-  output logic              cmd_evt_o,
-  output logic              abort_o,
+    // Configuration
+    output dce_cfg_t   dce_cfg_o,
+    output track_cfg_t track_cfg_o,
+    output cfc_cfg_t   cfc_cfg_o,
+    output logic       cmd_evt_o,
+    output logic       abort_o,
 
-  // Unit registers
-  input  ureg_req_t         ureg_req_i,
-  output ureg_rsp_t         ureg_rsp_o,
+    // Unit registers
+    input  ureg_req_t ureg_req_i,
+    output ureg_rsp_t ureg_rsp_o,
 
-  // Status sources
-  input  stat_wr_t          stat_wr_i,
-  input  err_t              err_i,
-  input  cfc_stat_t         cfc_stat_i,
-  input  logic              halted_i,
-  input  logic [PcW-1:0]    seq_pc_i,
-  input  phy_set_t          live_i,
-  input  win_kind_e         win_kind_i,
-  input  logic [3:0]        patch_evt_i,
-  input  logic              ref_owed_evt_i,
-  input  logic              skip_i,
-  input  win_kind_e         skip_kind_i,
-  input  logic              win_len_valid_i,
-  input  logic [15:0]       win_len_i
+    // Status sources
+    input stat_wr_t            stat_wr_i,
+    input err_t                err_i,
+    input cfc_stat_t           cfc_stat_i,
+    input logic                halted_i,
+    input logic      [PcW-1:0] seq_pc_i,
+    input phy_set_t            live_i,
+    input win_kind_e           win_kind_i,
+    input logic      [    3:0] patch_evt_i,
+    input logic                ref_owed_evt_i,
+    input logic                skip_i,
+    input win_kind_e           skip_kind_i,
+    input logic                win_len_valid_i,
+    input logic      [   15:0] win_len_i
 );
 
   localparam int unsigned WordAw = ApbAw - 2;
@@ -122,28 +122,28 @@ module cpt_regs
   localparam int unsigned IrqDfiErr = 11;
 
   localparam dce_cfg_t DceCfgReset = '{
-    t_rcd: 8'd6,
-    t_rp: 8'd6,
-    t_ras: 8'd13,
-    t_rfc: 10'd140,
-    t_refi: 16'd3120,
-    t_ccd_s: 4'd1,
-    t_ccd_l: 4'd2,
-    t_wtr_s: 6'd1,
-    t_wtr_l: 6'd3,
-    t_rtw: 6'd4,
-    t_rtp: 6'd3,
-    t_wr: 6'd6,
-    t_mod: 6'd6,
-    t_mrd: 6'd2,
-    t_wlmrd: 6'd10,
-    t_wlo: 6'd3,
-    settle: 4'd4,
-    cmd_phase: 2'd0,
-    ref_owed_limit: 4'd6,
-    capture_timeout: 8'd32,
-    train_row: 17'd0,
-    train_bank: 4'd0
+      t_rcd: 8'd6,
+      t_rp: 8'd6,
+      t_ras: 8'd13,
+      t_rfc: 10'd140,
+      t_refi: 16'd3120,
+      t_ccd_s: 4'd1,
+      t_ccd_l: 4'd2,
+      t_wtr_s: 6'd1,
+      t_wtr_l: 6'd3,
+      t_rtw: 6'd4,
+      t_rtp: 6'd3,
+      t_wr: 6'd6,
+      t_mod: 6'd6,
+      t_mrd: 6'd2,
+      t_wlmrd: 6'd10,
+      t_wlo: 6'd3,
+      settle: 4'd4,
+      cmd_phase: 2'd0,
+      ref_owed_limit: 4'd6,
+      capture_timeout: 8'd32,
+      train_row: 17'd0,
+      train_bank: 4'd0
   };
 
   typedef enum logic [1:0] {
@@ -156,45 +156,45 @@ module cpt_regs
   // Register state
   // ---------------------------------------------------------------------------
 
-  logic                          track_enable_q;
-  logic [15:0]                   cmd_q;
-  logic [NumParams-1:0][31:0]    param_q;
-  logic [NumIrq-1:0]             irq_status_q;
-  logic [NumIrq-1:0]             irq_status_d;
-  logic [NumIrq-1:0]             irq_enable_q;
-  logic [NumIrq-1:0]             irq_enable_d;
-  logic [NumIrq-1:0]             irq_set;
-  logic                          irq_q;
-  logic [15:0]                   ucode_status_q;
-  logic [31:0]                   ucode_irq_q;
-  logic [7:0]                    retry_limit_q;
-  logic [7:0]                    err_limit_q;
-  logic [TimeoutW-1:0]           cfc_timeout_q;
-  logic [TimerW-1:0]             track_interval_q;
-  logic [15:0]                   grant_bound_q;
-  logic [7:0]                    probe_bursts_q;
-  logic [3:0]                    hysteresis_q;
-  logic [15:0]                   skip_count_q;
-  logic [15:0]                   win_count_q;
-  logic [15:0]                   win_len_max_q;
-  logic [15:0]                   win_len_last_q;
-  dce_cfg_t                      dce_cfg_q;
-  logic                          halted_q;
-  logic                          cmd_evt_q;
-  logic                          abort_q;
+  logic                             track_enable_q;
+  logic       [         15:0]       cmd_q;
+  logic       [NumParams-1:0][31:0] param_q;
+  logic       [   NumIrq-1:0]       irq_status_q;
+  logic       [   NumIrq-1:0]       irq_status_d;
+  logic       [   NumIrq-1:0]       irq_enable_q;
+  logic       [   NumIrq-1:0]       irq_enable_d;
+  logic       [   NumIrq-1:0]       irq_set;
+  logic                             irq_q;
+  logic       [         15:0]       ucode_status_q;
+  logic       [         31:0]       ucode_irq_q;
+  logic       [          7:0]       retry_limit_q;
+  logic       [          7:0]       err_limit_q;
+  logic       [ TimeoutW-1:0]       cfc_timeout_q;
+  logic       [   TimerW-1:0]       track_interval_q;
+  logic       [         15:0]       grant_bound_q;
+  logic       [          7:0]       probe_bursts_q;
+  logic       [          3:0]       hysteresis_q;
+  logic       [         15:0]       skip_count_q;
+  logic       [         15:0]       win_count_q;
+  logic       [         15:0]       win_len_max_q;
+  logic       [         15:0]       win_len_last_q;
+  dce_cfg_t                         dce_cfg_q;
+  logic                             halted_q;
+  logic                             cmd_evt_q;
+  logic                             abort_q;
 
   // ---------------------------------------------------------------------------
   // Decode
   // ---------------------------------------------------------------------------
 
-  word_addr_t  word;
-  logic        unaligned;
-  logic        partial_write;
-  logic        reg_hit;
-  logic        reg_ro;
-  logic [31:0] reg_rdata;
-  dec_kind_e   dec_kind;
-  logic        dec_err;
+  word_addr_t                       word;
+  logic                             unaligned;
+  logic                             partial_write;
+  logic                             reg_hit;
+  logic                             reg_ro;
+  logic       [         31:0]       reg_rdata;
+  dec_kind_e                        dec_kind;
+  logic                             dec_err;
 
   assign word = paddr_i[ApbAw-1:2];
   assign unaligned = paddr_i[1:0] != 2'b00;
@@ -330,37 +330,37 @@ module cpt_regs
           reg_rdata = param_q[index[3:0]];
         end else if (in_range(word, WordErrCount0, word_addr_t'(NumErrClasses))) begin
           reg_hit = 1'b1;
-          index = 6'(word - WordErrCount0);
+          index   = 6'(word - WordErrCount0);
           for (int unsigned c = 0; c < NumErrClasses; c++) begin
             if (index == 6'(c)) reg_rdata[ErrCntW-1:0] = cfc_stat_i.count[c];
           end
         end else if (in_range(word, WordRdDq0, word_addr_t'(NumBits))) begin
           reg_hit = 1'b1;
-          index = 6'(word - WordRdDq0);
+          index   = 6'(word - WordRdDq0);
           for (int unsigned b = 0; b < NumBits; b++) begin
             if (index == 6'(b)) reg_rdata[DelayW-1:0] = live_i.rd_dq[b];
           end
         end else if (in_range(word, WordWrDq0, word_addr_t'(NumBits))) begin
           reg_hit = 1'b1;
-          index = 6'(word - WordWrDq0);
+          index   = 6'(word - WordWrDq0);
           for (int unsigned b = 0; b < NumBits; b++) begin
             if (index == 6'(b)) reg_rdata[DelayW-1:0] = live_i.wr_dq[b];
           end
         end else if (in_range(word, WordWrDqs0, word_addr_t'(NumLanes))) begin
           reg_hit = 1'b1;
-          index = 6'(word - WordWrDqs0);
+          index   = 6'(word - WordWrDqs0);
           for (int unsigned l = 0; l < NumLanes; l++) begin
             if (index == 6'(l)) reg_rdata[DelayW-1:0] = live_i.wr_dqs[l];
           end
         end else if (in_range(word, WordRdGate0, word_addr_t'(NumLanes))) begin
           reg_hit = 1'b1;
-          index = 6'(word - WordRdGate0);
+          index   = 6'(word - WordRdGate0);
           for (int unsigned l = 0; l < NumLanes; l++) begin
             if (index == 6'(l)) reg_rdata[DelayW-1:0] = live_i.rd_gate[l];
           end
         end else if (in_range(word, WordRdVref0, word_addr_t'(NumLanes))) begin
           reg_hit = 1'b1;
-          index = 6'(word - WordRdVref0);
+          index   = 6'(word - WordRdVref0);
           for (int unsigned l = 0; l < NumLanes; l++) begin
             if (index == 6'(l)) reg_rdata[DelayW-1:0] = live_i.rd_vref[l];
           end
@@ -371,7 +371,7 @@ module cpt_regs
 
   always_comb begin
     dec_kind = DecReg;
-    dec_err = unaligned || partial_write;
+    dec_err  = unaligned || partial_write;
     if (paddr_i[ApbAw-1:SubAw] == PatchWinTop) begin
       dec_kind = DecPatch;
     end else if (paddr_i[ApbAw-1:SubAw-2] == ResWinTop) begin
@@ -389,17 +389,17 @@ module cpt_regs
   // If the setup cycle fell inside the block reset, it is taken in the first
   // access cycle instead and that access gets one wait state.
 
-  logic        decoded_q;
-  dec_kind_e   dec_kind_q;
-  logic        dec_err_q;
-  logic [31:0] dec_rdata_q;
-  logic                   sub_write_q;
-  logic [SubAw-1:0]       sub_addr_q;
-  logic [31:0]            sub_wdata_q;
-  logic        access;
-  logic        sub_valid;
-  sub_rsp_t    sub_rsp;
-  logic        reg_write;
+  logic                  decoded_q;
+  dec_kind_e             dec_kind_q;
+  logic                  dec_err_q;
+  logic      [     31:0] dec_rdata_q;
+  logic                  sub_write_q;
+  logic      [SubAw-1:0] sub_addr_q;
+  logic      [     31:0] sub_wdata_q;
+  logic                  access;
+  logic                  sub_valid;
+  sub_rsp_t              sub_rsp;
+  logic                  reg_write;
 
   assign access = psel_i && penable_i && decoded_q;
   assign sub_valid = access && dec_kind_q != DecReg && !dec_err_q;
@@ -407,21 +407,21 @@ module cpt_regs
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      decoded_q <= 1'b0;
-      dec_kind_q <= DecReg;
-      dec_err_q <= 1'b0;
+      decoded_q   <= 1'b0;
+      dec_kind_q  <= DecReg;
+      dec_err_q   <= 1'b0;
       dec_rdata_q <= '0;
       sub_write_q <= 1'b0;
-      sub_addr_q <= '0;
+      sub_addr_q  <= '0;
       sub_wdata_q <= '0;
     end else begin
       if (psel_i && !decoded_q) begin
-        decoded_q <= 1'b1;
-        dec_kind_q <= dec_kind;
-        dec_err_q <= dec_err;
+        decoded_q   <= 1'b1;
+        dec_kind_q  <= dec_kind;
+        dec_err_q   <= dec_err;
         dec_rdata_q <= pwrite_i ? '0 : reg_rdata;
         sub_write_q <= pwrite_i;
-        sub_addr_q <= paddr_i[SubAw-1:0];
+        sub_addr_q  <= paddr_i[SubAw-1:0];
         sub_wdata_q <= pwdata_i;
       end else if (!psel_i || (access && pready_o)) begin
         decoded_q <= 1'b0;
@@ -430,18 +430,18 @@ module cpt_regs
   end
 
   always_comb begin
-    pready_o = 1'b0;
+    pready_o  = 1'b0;
     pslverr_o = 1'b0;
-    prdata_o = '0;
+    prdata_o  = '0;
     if (access) begin
       if (!sub_valid) begin
-        pready_o = 1'b1;
+        pready_o  = 1'b1;
         pslverr_o = dec_err_q;
-        prdata_o = dec_rdata_q;
+        prdata_o  = dec_rdata_q;
       end else begin
-        pready_o = sub_rsp.ready;
+        pready_o  = sub_rsp.ready;
         pslverr_o = sub_rsp.ready && sub_rsp.err;
-        prdata_o = sub_rsp.ready && !sub_write_q ? sub_rsp.rdata : '0;
+        prdata_o  = sub_rsp.ready && !sub_write_q ? sub_rsp.rdata : '0;
       end
     end
   end
@@ -450,16 +450,16 @@ module cpt_regs
     // The window requests come from flops loaded in the setup phase, so no
     // port-to-unit path runs through the patch or result window decode
     patch_req_o = '{
-      valid: sub_valid && dec_kind_q == DecPatch,
-      write: sub_write_q,
-      addr: sub_addr_q,
-      wdata: sub_wdata_q
+        valid: sub_valid && dec_kind_q == DecPatch,
+        write: sub_write_q,
+        addr: sub_addr_q,
+        wdata: sub_wdata_q
     };
     res_req_o = '{
-      valid: sub_valid && dec_kind_q == DecRes,
-      write: sub_write_q,
-      addr: sub_addr_q,
-      wdata: sub_wdata_q
+        valid: sub_valid && dec_kind_q == DecRes,
+        write: sub_write_q,
+        addr: sub_addr_q,
+        wdata: sub_wdata_q
     };
   end
 
@@ -495,7 +495,7 @@ module cpt_regs
       abort_q <= 1'b0;
     end else begin
       cmd_evt_q <= wr_cmd;
-      abort_q <= wr_ctrl && wdata[0];
+      abort_q   <= wr_ctrl && wdata[0];
       if (wr_ctrl) begin
         track_enable_q <= wdata[1];
       end
@@ -551,17 +551,17 @@ module cpt_regs
 
   assign dce_cfg_o = dce_cfg_q;
   assign track_cfg_o = '{
-    interval: track_interval_q,
-    grant_bound: grant_bound_q,
-    probe_bursts: probe_bursts_q,
-    hysteresis: hysteresis_q,
-    enable: track_enable_q
-  };
+          interval: track_interval_q,
+          grant_bound: grant_bound_q,
+          probe_bursts: probe_bursts_q,
+          hysteresis: hysteresis_q,
+          enable: track_enable_q
+      };
   assign cfc_cfg_o = '{
-    timeout: cfc_timeout_q,
-    retry_limit: retry_limit_q,
-    err_limit: err_limit_q
-  };
+          timeout: cfc_timeout_q,
+          retry_limit: retry_limit_q,
+          err_limit: err_limit_q
+      };
   assign cmd_evt_o = cmd_evt_q;
   assign abort_o = abort_q;
 
@@ -647,9 +647,9 @@ module cpt_regs
   // Microcode reads
   // ---------------------------------------------------------------------------
 
-  logic        ureg_read;
-  logic [31:0] ureg_data;
-  ureg_rsp_t   ureg_rsp_q;
+  logic             ureg_read;
+  logic      [31:0] ureg_data;
+  ureg_rsp_t        ureg_rsp_q;
 
   assign ureg_read = ureg_req_i.valid && !ureg_req_i.write && ureg_req_i.addr.space == SpaceRegs;
 

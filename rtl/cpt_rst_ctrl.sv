@@ -7,12 +7,12 @@
 // still resets everything at once.
 
 module cpt_rst_ctrl (
-  input  logic clk_i,
-  input  logic rst_ni,
-  input  logic phy_rst_ni,
-  output logic phy_rst_no,
-  output logic blk_iso_o,
-  output logic blk_rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  logic phy_rst_ni,
+    output logic phy_rst_no,
+    output logic blk_iso_o,
+    output logic blk_rst_no
 );
 
   logic blk_req_n;
@@ -20,17 +20,17 @@ module cpt_rst_ctrl (
   logic blk_rst_n_q;
 
   cpt_rst_sync u_phy_sync (
-    .clk_i  (clk_i),
-    .rst_ni (phy_rst_ni),
-    .rst_no (phy_rst_no)
+      .clk_i (clk_i),
+      .rst_ni(phy_rst_ni),
+      .rst_no(phy_rst_no)
   );
 
   // Block reset request, synchronous in both directions
   cpt_sync u_blk_sync (
-    .clk_i  (clk_i),
-    .rst_ni (phy_rst_no),
-    .d_i    (rst_ni),
-    .q_o    (blk_req_n)
+      .clk_i (clk_i),
+      .rst_ni(phy_rst_no),
+      .d_i   (rst_ni),
+      .q_o   (blk_req_n)
   );
 
   // The block reset trails the isolation by two cycles on assertion, so the
@@ -45,7 +45,7 @@ module cpt_rst_ctrl (
     end
   end
 
-  assign blk_iso_o = !blk_req_n;
+  assign blk_iso_o  = !blk_req_n;
   assign blk_rst_no = blk_rst_n_q;
 
 endmodule

@@ -20,12 +20,12 @@ def main():
     for line in lines[1:]:
         row = dict(zip(keys, line.split("\t")))
         text = (ROOT / row["file"]).read_text().splitlines()
-        hits = [n for n, t in enumerate(text, 1) if t.strip() == row["old"]]
+        hits = [n for n, t in enumerate(text, 1) if t.split() == row["old"].split()]
         if len(hits) == 1:
             if str(hits[0]) != row["line"]:
                 print(f"{row['id']}: line {row['line']} -> {hits[0]}")
             row["line"] = str(hits[0])
-        elif int(row["line"]) <= len(text) and text[int(row["line"]) - 1].strip() == row["old"]:
+        elif int(row["line"]) <= len(text) and text[int(row["line"]) - 1].split() == row["old"].split():
             pass
         else:
             print(f"{row['id']}: text {'gone' if not hits else 'ambiguous'} in {row['file']}")

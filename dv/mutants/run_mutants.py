@@ -62,7 +62,7 @@ def main():
         target = work / row["file"]
         lines = target.read_text().splitlines(keepends=True)
         number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old"]:
+        if number > len(lines) or lines[number - 1].split() != row["old"].split():
             print(f"{row['id']} ERROR line gone or changed: {row['file']}:{number}")
             return 1
         indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
