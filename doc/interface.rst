@@ -135,6 +135,7 @@ Offset           Name                    Access  Fields (reset value)
 0x020            ``RETRY_LIMIT``         RW      [7:0] (3)
 0x024            ``ERR_LIMIT``           RW      [7:0] (4)
 0x028            ``CFC_TIMEOUT``         RW      [15:0] block timeout bound in cycles, 0 disables (256)
+0x02C            ``WAIT_LIMIT``          RW      [23:0] longest event wait in cycles, 0 disables (262144)
 0x030            ``TRACK_INTERVAL``      RW      [23:0] cycles between tracking events (40000)
 0x034            ``TRACK_GRANT_BOUND``   RW      [15:0] grant bound of a tracking window (64)
 0x038            ``TRACK_PROBE_BURSTS``  RW      [7:0] MPR reads per tracking probe (4)
@@ -252,6 +253,14 @@ run out, no training burst waits for its capture, and the live settings equal
 the committed ones. At release every bank is precharged and the request falls.
 A request withdrawn at its bound or at an error gives no window.
 
+The settings are frozen from the cycle in which ``WREL`` executes until the
+window has ended. A setting write of the microcode in that span is a WINDOW
+error, and the edge unit starts no setting write in it. SETTLE is counted
+from the last change of any code, the restore after an error included, so the
+controller always gets at least ``SETTLE`` cycles of stable codes before the
+request falls. The microcode therefore puts every setting write of a window,
+and the SETC that commits them, ahead of its ``WREL``.
+
 Command port
 ~~~~~~~~~~~~
 
@@ -286,7 +295,7 @@ PHY training port
 -----------------
 
 The PHY settings are driven from flops and change only inside a granted
-window. A setting write never happens while a training burst waits for its
+window, never after the window's ``WREL``. A setting write never happens while a training burst waits for its
 capture, and the block issues no training burst for ``SETTLE`` cycles after a
 setting change. The one exception is the restore after a detected error, which
 happens in the next cycle whatever is outstanding, because the captures of
@@ -347,7 +356,7 @@ Opcode  Mnemonic     Operation
 0x1B    CALL         push PC + 1, PC = target (block end)
 0x1C    RET          PC = pop (block end)
 0x1D    WAITT        wait imm[20:0] or rs[24:21] cycles (block end, waiting)
-0x1E    WAITE        wait for a pending event in mask [7:0] (block end, waiting)
+0x1E    WAITE        wait for a pending event in mask [7:0]; [25] idle wait (block end, waiting)
 0x1F    WREQ         request window kind [25:24], bound imm[15:0] or rs[21:18] (block end, waiting)
 ======  ===========  ==========================================================================
 
@@ -363,6 +372,17 @@ least 2 cycles. Branch conditions: 0 Z,
 6 any bit passed, 7 none passed, 8 the last window request was granted, 9 not
 granted. Events: 0 command, 1 tracking interval, 2 sweep or tracking pass done
 or sweep paused, 3 group done, 4 refresh owed, 5 bank swap.
+
+The block-ending words JMP, BR, BLC, CALL, RET, HALT and WAITE carry a tag in
+bits [19:12], which the assembler sets to bits [7:0] of the signature S of the
+block that the word ends. The tag takes part in the parity like every other
+bit.
+
+A WAITE with bit 25 set is an idle wait. It is the only wait that may last
+forever, so it is legal only at a PC inside the protected ROM range (the
+assembler's ``.protected`` range, ``ProtLo`` to ``ProtHi`` of the generated
+ROM package). Every other WAITE must see an event of its mask within
+``WAIT_LIMIT`` cycles. The ROM's idle loop is the only user of idle waits.
 
 Blocks and signatures
 ~~~~~~~~~~~~~~~~~~~~~
@@ -385,18 +405,22 @@ Class  Name         Detected                                                    
 1      SIGNATURE    s differs from S on block entry                              Compared at SIGS, 3 cycles after the branch executes; raised 1 cycle later
 2      ENTER_EXIT   A header word inside a body, a body word where a header is   When the word is decoded
                     due, header words out of order
-3      BLOCK_LEN    Body count differs from L at the block end, or at a          At the block end or the redirect
+3      BLOCK_LEN    Body count differs from L at the block end, the tag of a     At the block end or the redirect
+                    block-ending word differs from Sreg[7:0], or at a
                     mid-block redirect the count differs from the entry's block
                     offset or Sreg differs from its source signature
-4      TIMEOUT      No signature check for ``CFC_TIMEOUT`` counted cycles        When the count reaches the bound
+4      TIMEOUT      No signature check for ``CFC_TIMEOUT`` counted cycles, or    When the count reaches the bound
+                    a WAITE that is not an idle wait has waited ``WAIT_LIMIT``
+                    cycles
 5      STACK        Call or signature stack overflow or underflow, or a depth    At CALL or RET, or any cycle
                     mismatch between the two
 6      PARITY       Bad word parity                                              At decode
-7      ILLEGAL      Undefined opcode, or a fetch outside the ROM and the active  At decode
-                    overlay
+7      ILLEGAL      Undefined opcode, a fetch outside the ROM and the active     At decode
+                    overlay, or an idle WAITE outside the protected ROM range
 8      WINDOW       A setting write or DRAM command without a window that        At execute
-                    allows it, or more than 16 write-buffer entries (results,
-                    status and interrupt causes together) in one block
+                    allows it, a setting write after the window's WREL, or more
+                    than 16 write-buffer entries (results, status and interrupt
+                    causes together) in one block
 9      CAPTURE      Capture without a command, or capture timeout                When seen
 10     DFI          Controller command while the block owns the bus              When seen
 11     REFRESH      Ninth owed refresh When seen
@@ -406,6 +430,17 @@ Class  Name         Detected                                                    
 The timeout counter restarts at every signature check and holds while a
 waiting instruction waits and while the sequencer stalls on another unit.
 Firmware sets ``CFC_TIMEOUT`` above the assembler's longest-block figure.
+Each wait has a bound of its own: WAITT its count, WREQ its grant bound, and
+a WAITE that is not an idle wait ``WAIT_LIMIT``, counted from the cycle the
+wait begins. The reset value of ``WAIT_LIMIT`` lies far above the longest
+event wait of the ROM's jobs at the specification's limits (a sweep with its
+refresh payback and a withheld grant included).
+
+The tag of a block-ending word is compared with Sreg when the word leaves
+decode for execute. It catches a PC that lands on the block-ending word of
+another block at the same body position, which the body count cannot see,
+for example a wrong CALL, which would otherwise be caught only after the
+subroutine returns.
 Detection latency is counted from the first cycle in which the fetched path
 departs from the fault-free path.
 
@@ -521,6 +556,13 @@ Microcode read of an address with a buffer entry           The youngest buffer e
 ``CTRL.ABORT`` during a swap                               The swap completes; the abort then takes the recovery path
 ``CTRL.ABORT`` while no job runs                           The recovery path reports a failed job 0 (reason 5)
 Tracking interval during a firmware job                    The tracking event stays pending and is taken at the next idle wait
+Tracking interval and ``CMD`` end the same idle wait       The command's job runs first. The tracking event stays pending
+                                                           and the pass runs at the next idle wait
+Setting write in the cycles around a ``WREL``              A write executed before the ``WREL`` lands and the release waits
+                                                           ``SETTLE`` after it; a write executed with or after it is a
+                                                           WINDOW error
+Lane mask written while a sweep runs                       The sweep keeps the lanes enabled at its start; the new mask
+                                                           applies from the next sweep
 Shadow write in the swap cycle                             Refused with PSLVERR (the shadow is locked until the swap ends)
 Interrupt cause fires while firmware clears it             The cause stays set
 Two error sources in one cycle                             One error is raised with the highest-priority class; each source
