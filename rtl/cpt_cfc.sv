@@ -1,14 +1,17 @@
 // Control-flow checker.
 // Every word that leaves decode runs through the block FSM (SIGD, SIGS, SIGA,
 // then the body up to one block end). At SIGS we compare Sreg ^ Areg ^ d with
-// S, at the block end we compare the body count with L, and a timer bounds the
-// counted cycles between two signature checks. After an error we ignore the
-// control flow until the sequencer enters a vector.
+// S, and at the block end we compare the body count with L and the word's tag
+// with Sreg. A timer bounds the counted cycles between two signature checks
+// and a second one every event wait that is not an idle wait. After an error
+// we ignore the control flow until the sequencer enters a vector.
 
 module cpt_cfc
   import cpt_pkg::*;
 #(
-    parameter bit PatchEnable = 1'b1
+    parameter bit               PatchEnable = 1'b1,
+    parameter logic [RomAw-1:0] ProtLo      = cpt_ucode_pkg::ProtLo,
+    parameter logic [RomAw-1:0] ProtHi      = cpt_ucode_pkg::ProtHi
 ) (
     input  logic      clk_i,
     input  logic      rst_ni,
@@ -41,11 +44,14 @@ module cpt_cfc
   localparam int unsigned WrCountW = $clog2(BlockWriteLimit + 1);
   localparam logic [WrCountW-1:0] WrLimit = WrCountW'(BlockWriteLimit);
   localparam logic [TimeoutW-1:0] TimeoutMax = '1;
+  localparam logic [WaitW-1:0] WaitMax = '1;
+  localparam logic [RomAw-1:0] ProtSpan = ProtHi - ProtLo;
 
   flow_e flow_d, flow_q;
   logic [BodyLenW-1:0] count_d, count_q;
   logic [BodyLenW-1:0] last_d, last_q;
   logic [TimeoutW-1:0] timer_d, timer_q;
+  logic [WaitW-1:0] wait_count_d, wait_count_q;
   logic halted_d, halted_q;
   logic [WrCountW-1:0] writes_d, writes_q;
   logic job_end_d, job_end_q;
@@ -54,25 +60,35 @@ module cpt_cfc
   logic patched_d, patched_q;
 
   // Word decode
-  insn_t      insn;
-  insn_hdr_t  hdr;
-  word_kind_e kind;
-  logic       pc_in_rom;
-  logic       pc_in_ovl;
-  logic       word_parity_bad;
-  logic       word_pc_bad;
-  logic       word_op_bad;
-  logic       word_sound;
+  insn_t       insn;
+  insn_hdr_t   hdr;
+  insn_end_t   blk_end;
+  insn_waite_t waite;
+  word_kind_e  kind;
+  logic        pc_in_rom;
+  logic        pc_in_ovl;
+  logic        pc_in_prot;
+  logic        word_parity_bad;
+  logic        word_pc_bad;
+  logic        word_op_bad;
+  logic        word_idle_bad;
+  logic        word_sound;
 
   assign insn = insn_t'(word_i.word);
   assign hdr = insn_hdr_t'(word_i.word);
+  assign blk_end = insn_end_t'(word_i.word);
+  assign waite = insn_waite_t'(word_i.word);
   assign kind = word_kind(word_i.word);
   assign pc_in_rom = word_i.pc < OvlBase;
   assign pc_in_ovl = PatchEnable && (word_i.pc >= OvlBase) && (word_i.pc <= OvlLimit);
+  assign pc_in_prot = pc_in_rom && ((word_i.pc[RomAw-1:0] - ProtLo) <= ProtSpan);
   assign word_parity_bad = word_i.valid && !parity_ok(word_i.word);
   assign word_pc_bad = word_i.valid && !(pc_in_rom || pc_in_ovl);
   assign word_op_bad = word_i.valid && !word_parity_bad && (kind == KindIllegal);
-  assign word_sound = word_i.valid && !word_parity_bad && !word_pc_bad && !word_op_bad;
+  assign word_idle_bad = word_i.valid && !word_parity_bad && (insn.opcode == OpWaitEvent) &&
+                         waite.idle && !pc_in_prot;
+  assign word_sound = word_i.valid && !word_parity_bad && !word_pc_bad && !word_op_bad &&
+                      !word_idle_bad;
 
   // Block FSM
   flow_e              flow_cur;
@@ -85,6 +101,7 @@ module cpt_cfc
   logic               wait_pass;
   logic               halt_seen;
   logic               redirect_ok;
+  logic               tag_bad;
   logic               fire;
 
   logic  [  SigW-1:0] sreg;
@@ -100,6 +117,10 @@ module cpt_cfc
 
   assign redirect_ok = (count_q == BodyLenW'(word_i.redirect_offset)) &&
                        (sreg == word_i.redirect_sig);
+
+  // Sreg already holds this block's S even when the block end follows SIGA,
+  // because SIGS loaded it two cycles earlier at the least
+  assign tag_bad = is_tagged(insn.opcode) && (blk_end.tag != sreg[TagW-1:0]);
 
   always_comb begin
     flow_d = flow_cur;
@@ -161,7 +182,7 @@ module cpt_cfc
                   count_d = count_q + BodyLenW'(1);
                 end
                 KindBlkEnd: begin
-                  block_len_err = count_q != last_q;
+                  block_len_err = (count_q != last_q) || tag_bad;
                   wait_pass = (count_q == last_q) && is_waiting(insn.opcode);
                   halt_seen = insn.opcode == OpHalt;
                   flow_d = FlowHdrD;
@@ -228,6 +249,25 @@ module cpt_cfc
     end
   end
 
+  // Event wait bound, counted from the cycle the WAITE enters execute
+  logic wait_err;
+
+  assign wait_err = checking && exec_i.bounded_wait && !exec_i.wait_begin &&
+                    (cfg_i.wait_limit != '0) && (wait_count_q >= cfg_i.wait_limit);
+
+  always_comb begin
+    wait_count_d = '0;
+    if (exec_i.bounded_wait) begin
+      if (exec_i.wait_begin) begin
+        wait_count_d = WaitW'(1);
+      end else if (wait_count_q != WaitMax) begin
+        wait_count_d = wait_count_q + WaitW'(1);
+      end else begin
+        wait_count_d = wait_count_q;
+      end
+    end
+  end
+
   // Result writes since the block was entered
   logic writes_err;
 
@@ -250,10 +290,10 @@ module cpt_cfc
     src[ErrSignature] = checking && sig_fail;
     src[ErrEnterExit] = checking && enter_exit_err;
     src[ErrBlockLen] = checking && block_len_err;
-    src[ErrTimeout] = timer_err;
+    src[ErrTimeout] = timer_err || wait_err;
     src[ErrStack] = stack_err;
     src[ErrParity] = checking && word_parity_bad;
-    src[ErrIllegal] = checking && (word_pc_bad || word_op_bad);
+    src[ErrIllegal] = checking && (word_pc_bad || word_op_bad || word_idle_bad);
     src[ErrWindow] = win_err_i || exec_i.buf_overflow || writes_err;
     src[ErrCapture] = cap_err_i;
     src[ErrDfi] = dfi_err_i;
@@ -303,6 +343,7 @@ module cpt_cfc
       count_q <= '0;
       last_q <= '0;
       timer_q <= '0;
+      wait_count_q <= '0;
       halted_q <= 1'b0;
       writes_q <= '0;
       job_end_q <= 1'b0;
@@ -314,6 +355,7 @@ module cpt_cfc
       count_q <= count_d;
       last_q <= last_d;
       timer_q <= timer_d;
+      wait_count_q <= wait_count_d;
       halted_q <= halted_d;
       writes_q <= writes_d;
       job_end_q <= job_end_d;
@@ -328,9 +370,11 @@ module cpt_cfc
 
   // Execute events the checker does not need
   logic unused_exec;
-  assign unused_exec = ^{exec_i.blk_end, exec_i.taken, exec_i.wait_begin, exec_i.wait_end,
-                         exec_i.commit_arm, cfg_i.retry_limit, cfg_i.err_limit, insn.parity,
-                         insn.operand, hdr.parity, hdr.opcode};
+  assign unused_exec = ^{exec_i.blk_end, exec_i.taken, exec_i.wait_end, exec_i.commit_arm,
+                         cfg_i.retry_limit, cfg_i.err_limit, insn.parity, insn.operand,
+                         hdr.parity, hdr.opcode, blk_end.parity, blk_end.opcode,
+                         blk_end.unused_a, blk_end.unused_b, waite.parity, waite.opcode,
+                         waite.unused_a, waite.tag, waite.unused_b, waite.mask};
 
   `CPT_ASSERT(ChkptNotWithErr, !(chkpt_o && err_o.valid))
   `CPT_ASSERT(ChkptOneCycle, chkpt_o |=> !chkpt_o)
@@ -340,6 +384,8 @@ module cpt_cfc
   `CPT_ASSERT_KNOWN(ChkptKnown, chkpt_o)
   `CPT_ASSERT_KNOWN(PatchedKnown, in_patched_o)
   `CPT_ASSERT_KNOWN(WordValidKnown, word_i.valid)
+  `CPT_ASSERT(BoundedWaitWaits, exec_i.bounded_wait |-> exec_i.waiting || exec_i.wait_end)
+  `CPT_ASSERT(WaitCountIdle, !exec_i.bounded_wait |=> (wait_count_q == '0))
   if (!PatchEnable) begin : g_no_overlay
     `CPT_ASSERT(PatchedNeverSet, !in_patched_o)
   end
@@ -348,5 +394,9 @@ module cpt_cfc
   `CPT_COVER(RedirectPass, take_dist && word_i.redirect && redirect_ok)
   `CPT_COVER(TimerHeld, checking && timer_hold && (timer_q != '0))
   `CPT_COVER(JobCommitted, job_commit)
+  `CPT_COVER(TagMismatch,
+             word_sound && checking && (flow_cur == FlowBody) && (kind == KindBlkEnd) && tag_bad)
+  `CPT_COVER(IdleWaitOutside, word_idle_bad)
+  `CPT_COVER(WaitBoundReached, wait_err)
 
 endmodule

@@ -34,6 +34,7 @@ package cpt_pkg;
   localparam int unsigned BodyLenW = 10;
   localparam int unsigned BlkOffW = 8;
   localparam int unsigned NumEvents = 8;
+  localparam int unsigned TagW = 8;
 
   // Fixed ROM addresses
   localparam logic [PcW-1:0] ResetVector = 12'h000;
@@ -59,6 +60,7 @@ package cpt_pkg;
   // Control-flow checker
   localparam int unsigned ErrCntW = 16;
   localparam int unsigned TimeoutW = 16;
+  localparam int unsigned WaitW = 24;
 
   // ---------------------------------------------------------------------------
   // Instruction set
@@ -276,12 +278,12 @@ package cpt_pkg;
 
   // JMP, BR, BLC and CALL
   typedef struct packed {
-    logic           parity;
-    opcode_e        opcode;
-    logic [3:0]     cond;
-    logic [1:0]     lc;
-    logic [7:0]     unused;
-    logic [PcW-1:0] target;
+    logic            parity;
+    opcode_e         opcode;
+    logic [3:0]      cond;
+    logic [1:0]      lc;
+    logic [TagW-1:0] tag;
+    logic [PcW-1:0]  target;
   } insn_br_t;
 
   // WAITT: wait a number of cycles
@@ -293,13 +295,25 @@ package cpt_pkg;
     logic [20:0]      imm;
   } insn_waitt_t;
 
-  // WAITE: wait for any event in the mask
+  // WAITE: wait for any event in the mask; an idle wait has no bound
   typedef struct packed {
     logic                 parity;
     opcode_e              opcode;
-    logic [17:0]          unused;
+    logic                 idle;
+    logic [4:0]           unused_a;
+    logic [TagW-1:0]      tag;
+    logic [3:0]           unused_b;
     logic [NumEvents-1:0] mask;
   } insn_waite_t;
+
+  // Tag view of every tagged block end; HALT and RET have no other field
+  typedef struct packed {
+    logic            parity;
+    opcode_e         opcode;
+    logic [5:0]      unused_a;
+    logic [TagW-1:0] tag;
+    logic [11:0]     unused_b;
+  } insn_end_t;
 
   typedef enum logic [1:0] {
     WinTraining = 2'd0,
@@ -363,6 +377,11 @@ package cpt_pkg;
   function automatic logic is_block_end(opcode_e op);
     return op inside {OpHalt, OpJmp, OpBr, OpBrLoop, OpCall, OpRet, OpWaitTimer,
                       OpWaitEvent, OpWinReq};
+  endfunction
+
+  // Block ends that carry the low bits of their block's signature
+  function automatic logic is_tagged(opcode_e op);
+    return op inside {OpHalt, OpJmp, OpBr, OpBrLoop, OpCall, OpRet, OpWaitEvent};
   endfunction
 
   function automatic logic is_waiting(opcode_e op);
@@ -577,6 +596,7 @@ package cpt_pkg;
     logic              wait_begin;
     logic              wait_end;
     logic              waiting;
+    logic              bounded_wait;
     logic              stall;
     logic              vector;
     logic              buf_write;
@@ -854,6 +874,7 @@ package cpt_pkg;
 
   typedef struct packed {
     logic [TimeoutW-1:0] timeout;
+    logic [WaitW-1:0]    wait_limit;
     logic [7:0]          retry_limit;
     logic [7:0]          err_limit;
   } cfc_cfg_t;

@@ -286,7 +286,10 @@ module cpt_seq_decode
         OpCall:      dec_o.op = ExCall;
         OpRet:       dec_o.op = ExRet;
         OpWaitTimer: dec_o.op = ExWaitT;
-        OpWaitEvent: dec_o.op = ExWaitE;
+        OpWaitEvent: begin
+          dec_o.op = ExWaitE;
+          dec_o.idle_wait = waite.idle;
+        end
 
         OpWinReq: begin
           dec_o.op = ExWinReq;

@@ -476,6 +476,7 @@ module cpt_seq_exec
     exec_o.wait_begin = x_valid_q && x_first_q && is_wait;
     exec_o.wait_end = wait_end;
     exec_o.waiting = wait_hold;
+    exec_o.bounded_wait = x_valid_q && (x_q.op == ExWaitE) && !x_q.idle_wait;
     exec_o.stall = stall;
     exec_o.buf_write = wb_wr_valid_q && wb_wr_ready_i;
     exec_o.buf_overflow = overflow_q;

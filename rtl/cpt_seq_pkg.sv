@@ -96,6 +96,7 @@ package cpt_seq_pkg;
     sweep_mode_e      edge_mode;
     logic             track_start;
     logic             commit_arm;
+    logic             idle_wait;
   } dec_t;
 
 endpackage
