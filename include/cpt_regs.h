@@ -68,10 +68,11 @@
 #define CPT_UCODE_IRQ_DONE            0x00000001u
 #define CPT_UCODE_IRQ_FAILED          0x00000002u
 
-/* Job limits and checker timeout */
+/* Job limits, checker timeout and event wait bound */
 #define CPT_REG_RETRY_LIMIT           0x020u
 #define CPT_REG_ERR_LIMIT             0x024u
 #define CPT_REG_CFC_TIMEOUT           0x028u
+#define CPT_REG_WAIT_LIMIT            0x02Cu
 
 /* Tracking and window statistics */
 #define CPT_REG_TRACK_INTERVAL        0x030u
@@ -124,6 +125,7 @@
 #define CPT_RETRY_LIMIT_READ_MASK         0x000000FFu
 #define CPT_ERR_LIMIT_READ_MASK           0x000000FFu
 #define CPT_CFC_TIMEOUT_READ_MASK         0x0000FFFFu
+#define CPT_WAIT_LIMIT_READ_MASK          0x00FFFFFFu
 #define CPT_TRACK_INTERVAL_READ_MASK      0x00FFFFFFu
 #define CPT_TRACK_GRANT_BOUND_READ_MASK   0x0000FFFFu
 #define CPT_TRACK_PROBE_BURSTS_READ_MASK  0x000000FFu
@@ -159,6 +161,7 @@
 #define CPT_RETRY_LIMIT_RESET             3u
 #define CPT_ERR_LIMIT_RESET               4u
 #define CPT_CFC_TIMEOUT_RESET             256u
+#define CPT_WAIT_LIMIT_RESET              262144u
 #define CPT_TRACK_INTERVAL_RESET          40000u
 #define CPT_TRACK_GRANT_BOUND_RESET       64u
 #define CPT_TRACK_PROBE_BURSTS_RESET      4u

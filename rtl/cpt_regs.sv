@@ -85,6 +85,7 @@ module cpt_regs
   localparam word_addr_t WordRetryLimit = word_addr_t'(16'h020 >> 2);
   localparam word_addr_t WordErrLimit = word_addr_t'(16'h024 >> 2);
   localparam word_addr_t WordCfcTimeout = word_addr_t'(16'h028 >> 2);
+  localparam word_addr_t WordWaitLimit = word_addr_t'(16'h02C >> 2);
   localparam word_addr_t WordTrackInterval = word_addr_t'(16'h030 >> 2);
   localparam word_addr_t WordTrackGrantBound = word_addr_t'(16'h034 >> 2);
   localparam word_addr_t WordTrackProbeBursts = word_addr_t'(16'h038 >> 2);
@@ -170,6 +171,7 @@ module cpt_regs
   logic       [          7:0]       retry_limit_q;
   logic       [          7:0]       err_limit_q;
   logic       [ TimeoutW-1:0]       cfc_timeout_q;
+  logic       [    WaitW-1:0]       wait_limit_q;
   logic       [   TimerW-1:0]       track_interval_q;
   logic       [         15:0]       grant_bound_q;
   logic       [          7:0]       probe_bursts_q;
@@ -286,6 +288,10 @@ module cpt_regs
       WordCfcTimeout: begin
         reg_ro = 1'b0;
         reg_rdata[TimeoutW-1:0] = cfc_timeout_q;
+      end
+      WordWaitLimit: begin
+        reg_ro = 1'b0;
+        reg_rdata[WaitW-1:0] = wait_limit_q;
       end
       WordTrackInterval: begin
         reg_ro = 1'b0;
@@ -486,6 +492,7 @@ module cpt_regs
       retry_limit_q <= 8'd3;
       err_limit_q <= 8'd4;
       cfc_timeout_q <= TimeoutW'(256);
+      wait_limit_q <= WaitW'(262144);
       track_interval_q <= TimerW'(40000);
       grant_bound_q <= 16'd64;
       probe_bursts_q <= 8'd4;
@@ -507,6 +514,7 @@ module cpt_regs
           WordRetryLimit: retry_limit_q <= wdata[7:0];
           WordErrLimit: err_limit_q <= wdata[7:0];
           WordCfcTimeout: cfc_timeout_q <= wdata[TimeoutW-1:0];
+          WordWaitLimit: wait_limit_q <= wdata[WaitW-1:0];
           WordTrackInterval: track_interval_q <= wdata[TimerW-1:0];
           WordTrackGrantBound: grant_bound_q <= wdata[15:0];
           WordTrackProbeBursts: probe_bursts_q <= wdata[7:0];
@@ -559,6 +567,7 @@ module cpt_regs
       };
   assign cfc_cfg_o = '{
           timeout: cfc_timeout_q,
+          wait_limit: wait_limit_q,
           retry_limit: retry_limit_q,
           err_limit: err_limit_q
       };
