@@ -2,7 +2,7 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'h6bb3627d;
+  localparam logic [31:0] RomId = 32'hf38c18d3;
   localparam logic [10:0] ProtLo = 11'h000;
   localparam logic [10:0] ProtHi = 11'h0a1;
   localparam int unsigned LongestBlock = 70;

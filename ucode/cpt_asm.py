@@ -39,6 +39,12 @@ BLOCK_END_OPS = {OP[n] for n in ("halt", "jmp", "br", "blc", "call", "ret",
                                  "waitt", "waite", "wreq")}
 FALL_OPS = {OP[n] for n in ("br", "blc", "call", "waitt", "waite", "wreq")}
 TARGET_OPS = {OP[n] for n in ("jmp", "br", "blc", "call")}
+TAGGED_OPS = {OP[n] for n in ("halt", "jmp", "br", "blc", "call", "ret",
+                              "waite")}
+TAG_SHIFT = 12
+TAG_MASK = 0xFF
+IDLE_BIT = 25
+IDLE_WAIT = "waite.idle"
 WRITE_OPS = {OP["rwr"], OP["stat"]}
 
 ALU_FUNC = {"add": 0, "sub": 1, "and": 2, "or": 3, "xor": 4, "shl": 5,
@@ -360,6 +366,8 @@ def mnemonic_opcode(insn):
         return OP["alui"]
     if m in ("li", "lih"):
         return OP["li"]
+    if m == IDLE_WAIT:
+        return OP["waite"]
     if m in OP and m not in ("sigd", "sigs", "siga", "alu", "alui"):
         return OP[m]
     raise insn.err("unknown mnemonic")
@@ -441,8 +449,11 @@ def need(insn, count):
         raise insn.err(f"expected {count} operands")
 
 
-def encode(insn, env, resolve):
-    """Encode one body instruction; resolve(name) gives a target address."""
+def encode(insn, env, resolve, sig=0):
+    """Encode one body instruction; resolve(name) gives a target address.
+
+    A tagged block end carries the low bits of sig, its block's signature.
+    """
     m, ops, op = insn.mnem, insn.ops, insn.opcode
     imm = lambda text, width, what="immediate": field(  # noqa: E731
         eval_expr(text, env, insn.loc), width, insn, what)
@@ -582,6 +593,8 @@ def encode(insn, env, resolve):
             if name not in EVENT:
                 raise insn.err(f"unknown event '{name}'")
             operand |= 1 << EVENT[name]
+        if m == IDLE_WAIT:
+            operand |= 1 << IDLE_BIT
     elif op == OP["wreq"]:
         need(insn, 2)
         if ops[0] not in WIN_KIND:
@@ -593,6 +606,8 @@ def encode(insn, env, resolve):
             operand |= imm(ops[1], 16, "bound")
     else:
         raise insn.err("cannot encode")
+    if op in TAGGED_OPS:
+        operand |= (sig & TAG_MASK) << TAG_SHIFT
     return parity_fix((op << 26) | operand)
 
 
@@ -832,6 +847,10 @@ class RomImage:
         if not self.prot_lo <= RESET_VECTOR <= self.prot_hi or \
                 not self.prot_lo <= RECOVERY_VECTOR <= self.prot_hi:
             raise AsmError("the vectors must lie inside the protected range")
+        for addr, insn in idle_waits(prog):
+            if not self.prot_lo <= addr <= self.prot_hi:
+                raise insn.err(f"idle wait at {addr:#05x} outside the "
+                               "protected range")
         self.longest = max(b.size for b in blocks)
         self.longest_block = max(blocks, key=lambda b: b.size)
 
@@ -845,8 +864,16 @@ def emit_block(block, env, resolve):
              header(OP["sigs"], length, block.s),
              header(OP["siga"], 0, block.a)]
     for insn in block.body:
-        words.append(encode(insn, env, resolve))
+        words.append(encode(insn, env, resolve, block.s))
     return words
+
+
+def idle_waits(prog):
+    """Yield (address, insn) of every idle wait of a placed program."""
+    for block in prog.blocks:
+        for position, insn in enumerate(block.body):
+            if insn.mnem == IDLE_WAIT:
+                yield block.addr + 3 + position, insn
 
 
 def protected_range(prog):
@@ -974,6 +1001,9 @@ class PatchImage:
     def _build(self):
         prog = self.prog
         layout(prog, OVL_BASE, OVL_BASE + OVL_WORDS - 1, OVL_BASE)
+        for addr, insn in idle_waits(prog):
+            raise insn.err(f"idle wait at {addr:#05x} outside the protected "
+                           "range")
         for block in prog.blocks:
             check_write_limit(block)
         classes = Classes()

@@ -142,7 +142,7 @@ idle_return:
     br nz, idle_track
 
 idle:
-    waite cmd
+    waite.idle cmd
 
 idle_cmd:
     movr r1, regs.cmd
@@ -150,7 +150,7 @@ idle_cmd:
     jmp dispatch_job
 
 idle_track:
-    waite cmd, tick
+    waite.idle cmd, tick
 
 ; A command and a tick in the same wait run the command, and the tick is lost
 idle_track_event:

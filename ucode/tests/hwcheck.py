@@ -2,8 +2,9 @@
 
 It decodes the image words with its own field positions and walks the
 program: every block entry forms s = Sreg ^ Areg ^ d and compares it with S,
-counts body words against L, and follows CAM redirects with their offset and
-source-signature checks.
+counts body words against L, compares the tag of a block end with Sreg, and
+follows CAM redirects with their offset and source-signature checks. An idle
+wait is legal only inside the protected range given to the machine.
 """
 
 import random
@@ -12,6 +13,7 @@ SIGD, SIGS, SIGA = 0x01, 0x02, 0x03
 HALT, JMP, BR, BLC, CALL, RET = 0x17, 0x18, 0x19, 0x1A, 0x1B, 0x1C
 WAITT, WAITE, WREQ = 0x1D, 0x1E, 0x1F
 ENDS = {HALT, JMP, BR, BLC, CALL, RET, WAITT, WAITE, WREQ}
+TAGGED = {HALT, JMP, BR, BLC, CALL, RET, WAITE}
 ILLEGAL = {0x00, 0x14, 0x15, 0x16}
 
 
@@ -27,9 +29,26 @@ def parity_ok(word):
     return bin(word & 0xFFFFFFFF).count("1") % 2 == 0
 
 
+def tag(word):
+    return (word >> 12) & 0xFF
+
+
+def is_idle(word):
+    return opcode(word) == WAITE and (word >> 25) & 1 == 1
+
+
+def check_end(pc, word, sig, prot):
+    """Tag and idle-wait rules of a block-ending word."""
+    if opcode(word) in TAGGED and tag(word) != sig & 0xFF:
+        raise CheckError(f"tag at {pc:#05x}")
+    if is_idle(word) and not (prot and prot[0] <= pc <= prot[1]):
+        raise CheckError(f"idle wait outside the protected range at {pc:#05x}")
+
+
 class Machine:
-    def __init__(self, rom, overlay=None, cam=None):
+    def __init__(self, rom, overlay=None, cam=None, prot=None):
         self.rom = list(rom)
+        self.prot = prot
         self.overlay = list(overlay or [])
         # cam: list of (valid, rom_addr, ovl_offset, blk_offset, src_sig)
         self.cam = [c for c in (cam or []) if c[0]]
@@ -103,6 +122,7 @@ class Machine:
                 if op in ENDS:
                     if count != length:
                         raise CheckError(f"block length at {pc:#05x}")
+                    check_end(pc, word, sreg, self.prot)
                     break
                 if count >= length:
                     raise CheckError(f"missing block end at {pc:#05x}")
@@ -150,6 +170,7 @@ def static_edges(machine, blocks):
     edges = 0
     for addr, (d, s, a, length, end) in blocks.items():
         op = opcode(end)
+        check_end(addr + 2 + length, end, s, machine.prot)
         target = end & 0xFFF
         fall = addr + 3 + length
         succ = []

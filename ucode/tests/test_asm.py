@@ -38,8 +38,12 @@ def assemble(body, seed=1):
         os.unlink(path)
 
 
+def prot_of(rom):
+    return rom.prot_lo, rom.prot_hi
+
+
 def check_rom(test, rom, walks=True):
-    machine = hwcheck.Machine(rom.words)
+    machine = hwcheck.Machine(rom.words, prot=prot_of(rom))
     blocks = hwcheck.blocks_of(rom.words, 0)
     edges = hwcheck.static_edges(machine, blocks)
     test.assertGreater(edges, 0)
@@ -179,7 +183,7 @@ other:
         # The independent model sees the same fault in a corrupted image
         words = list(rom.words)
         words[main.addr + 2] = cpt_asm.parity_fix(words[main.addr + 2] ^ 0x100)
-        machine = hwcheck.Machine(words)
+        machine = hwcheck.Machine(words, prot=prot_of(rom))
         with self.assertRaises(hwcheck.CheckError):
             hwcheck.static_edges(machine, hwcheck.blocks_of(words, 0))
 
@@ -195,7 +199,7 @@ a:
 c:
     halt
 """)
-        machine = hwcheck.Machine(rom.words)
+        machine = hwcheck.Machine(rom.words, prot=prot_of(rom))
         b = rom.prog.labels["b"]
         a = rom.prog.labels["a"]
         with self.assertRaises(hwcheck.CheckError):
@@ -302,7 +306,144 @@ main2:
                          | 3)
         self.assertEqual(strip(body[5]), (0x0A << 26) | (7 << 14) | 0xF0)
         self.assertEqual(strip(body[6]), (0x0B << 26) | (1 << 23) | 0x0201)
-        self.assertEqual(strip(body[7]), (0x1E << 26) | 0x03)
+        main_s = rom.prog.labels["main"].s
+        self.assertEqual(strip(body[7]), (0x1E << 26) | ((main_s & 0xFF) << 12)
+                         | 0x03)
+
+    def test_block_end_tags(self):
+        rom = assemble("""
+main:
+    cmpi r1, 0
+    br z, other
+fall:
+    loop lc1, 3
+spin:
+    blc lc1, spin
+waits:
+    waitt 0xFFFFF
+request:
+    wreq training, 0xFFFF
+event:
+    waite sweep, refowed
+caller:
+    call sub
+after:
+    jmp other
+other:
+    halt
+sub:
+    li r2, 1
+    ret
+""")
+        tagged = {cpt_asm.OP[n] for n in ("halt", "jmp", "br", "blc", "call",
+                                          "ret", "waite")}
+        self.assertEqual(tagged, cpt_asm.TAGGED_OPS)
+        seen = set()
+        for block in rom.prog.blocks:
+            end = rom.words[block.addr + 2 + len(block.body)]
+            op = (end >> 26) & 0x1F
+            self.assertTrue(hwcheck.parity_ok(end), block.name)
+            seen.add(op)
+            if op in tagged:
+                self.assertEqual((end >> 12) & 0xFF, block.s & 0xFF,
+                                 block.name)
+        self.assertEqual(seen, tagged | {cpt_asm.OP["waitt"],
+                                         cpt_asm.OP["wreq"]})
+        # WAITT and WREQ keep their operands in those bits
+        waits = rom.prog.labels["waits"]
+        self.assertEqual(rom.words[waits.addr + 3] & 0x1FFFFF, 0xFFFFF)
+        request = rom.prog.labels["request"]
+        self.assertEqual(rom.words[request.addr + 3] & 0xFFFF, 0xFFFF)
+        # Target and condition are untouched by the tag
+        main = rom.prog.labels["main"]
+        br = rom.words[main.addr + 4]
+        self.assertEqual(br & 0xFFF, rom.prog.labels["other"].addr)
+        self.assertEqual((br >> 22) & 0xF, cpt_asm.COND["z"])
+        check_rom(self, rom)
+
+    def test_tag_mismatch_is_caught(self):
+        rom = assemble("""
+main:
+    li r1, 1
+    call sub
+after:
+    halt
+sub:
+    ret
+""")
+        for name in ("main", "after", "sub"):
+            block = rom.prog.labels[name]
+            words = list(rom.words)
+            pc = block.addr + 2 + len(block.body)
+            words[pc] = cpt_asm.parity_fix(words[pc] ^ (1 << 12))
+            machine = hwcheck.Machine(words, prot=prot_of(rom))
+            with self.assertRaises(hwcheck.CheckError, msg=name):
+                hwcheck.static_edges(machine, hwcheck.blocks_of(words, 0))
+
+    def test_tag_bits_in_parity(self):
+        rom = assemble("""
+main:
+    jmp next
+next:
+    halt
+""")
+        for name in ("main", "next"):
+            block = rom.prog.labels[name]
+            word = rom.words[block.addr + 3]
+            self.assertTrue(hwcheck.parity_ok(word))
+            for bit in range(12, 20):
+                self.assertFalse(hwcheck.parity_ok(word ^ (1 << bit)))
+
+    def test_idle_wait(self):
+        source = """
+.protected begin
+.org 0x000
+reset:
+    jmp idle
+.org 0x004
+recovery:
+    jmp idle
+idle:
+    waite.idle cmd, tick
+idle_next:
+    jmp main
+.protected end
+main:
+    waite cmd
+main_next:
+    jmp idle
+"""
+        with tempfile.NamedTemporaryFile("w", suffix=".s", delete=False) as f:
+            f.write(source)
+            path = f.name
+        try:
+            rom = cpt_asm.RomImage(cpt_asm.Program(path), 3)
+        finally:
+            os.unlink(path)
+        idle = rom.prog.labels["idle"]
+        word = rom.words[idle.addr + 3]
+        self.assertEqual(word & 0x7FFFFFFF, (0x1E << 26) | (1 << 25)
+                         | ((idle.s & 0xFF) << 12) | 0x03)
+        self.assertTrue(hwcheck.parity_ok(word))
+        main = rom.prog.labels["main"]
+        self.assertEqual((rom.words[main.addr + 3] >> 25) & 1, 0)
+        check_rom(self, rom)
+        # Out of the range, the same word is illegal to the model
+        words = list(rom.words)
+        words[main.addr + 3] = cpt_asm.parity_fix(
+            words[main.addr + 3] | (1 << 25))
+        machine = hwcheck.Machine(words, prot=prot_of(rom))
+        with self.assertRaises(hwcheck.CheckError):
+            hwcheck.static_edges(machine, hwcheck.blocks_of(words, 0))
+
+    def test_idle_wait_outside_protected_rejected(self):
+        with self.assertRaisesRegex(cpt_asm.AsmError, "protected"):
+            assemble("""
+main:
+    waite.idle cmd
+next:
+    halt
+""")
 
     def test_crc_known_value(self):
         words = [int.from_bytes(b"1234", "little"),
@@ -385,7 +526,7 @@ class Rom(unittest.TestCase):
         self.assertEqual(below[labels["recovery"].index], 2)
 
     def test_walks_from_every_routine(self):
-        machine = hwcheck.Machine(self.rom.words)
+        machine = hwcheck.Machine(self.rom.words, prot=prot_of(self.rom))
         labels = self.rom.prog.labels
         starts = [labels[name].addr for name in
                   ("rt_wl", "rt_rg", "rt_re", "rt_we", "job_open",
@@ -402,7 +543,7 @@ class Rom(unittest.TestCase):
             self.assertIn(labels[name].addr, seen, name)
 
     def test_every_job_reachable_from_dispatch(self):
-        machine = hwcheck.Machine(self.rom.words)
+        machine = hwcheck.Machine(self.rom.words, prot=prot_of(self.rom))
         labels = self.rom.prog.labels
         seen = hwcheck.random_walks(machine, [0x000, 0x004], range(400),
                                     steps=200)
@@ -415,6 +556,27 @@ class Rom(unittest.TestCase):
     def test_longest_block_under_reset_timeout(self):
         # CFC_TIMEOUT resets to 256 cycles
         self.assertLess(self.rom.longest, 256)
+
+    def test_rom_tags_and_idle_waits(self):
+        idle = []
+        for block in self.rom.prog.blocks:
+            pc = block.addr + 2 + len(block.body)
+            end = self.rom.words[pc]
+            op = (end >> 26) & 0x1F
+            if op in cpt_asm.TAGGED_OPS:
+                self.assertEqual((end >> 12) & 0xFF, block.s & 0xFF,
+                                 block.name)
+            if hwcheck.is_idle(end):
+                idle.append(pc)
+        labels = self.rom.prog.labels
+        self.assertEqual(sorted(idle), sorted(labels[n].addr + 3 for n in
+                                              ("idle", "idle_track")))
+        for pc in idle:
+            self.assertTrue(self.rom.prot_lo <= pc <= self.rom.prot_hi)
+
+    def test_rom_fits(self):
+        used = sum(b.size for b in self.rom.prog.blocks)
+        self.assertLessEqual(used, cpt_asm.ROM_WORDS)
 
     def test_rom_id(self):
         data = b"".join(w.to_bytes(4, "little") for w in self.rom.words)
@@ -449,7 +611,7 @@ class Patches(unittest.TestCase):
             lo, hi = words[2 * i], words[2 * i + 1]
             cam.append((lo & 1, (lo >> 1) & 0x7FF, (lo >> 12) & 0x1FF,
                         hi & 0xFF, (hi >> 8) & 0xFFFF))
-        return hwcheck.Machine(self.rom.words, patch.image, cam)
+        return hwcheck.Machine(self.rom.words, patch.image, cam, self.prot)
 
     def check_patch(self, patch):
         machine = self.machine(patch)
@@ -550,6 +712,29 @@ p_after:
             self.patch(text)
         patch = self.patch(text, allow_protected=True)
         self.assertEqual(patch.cam[0][0], self.sym["idle"])
+
+    def test_idle_wait_in_patch_rejected(self):
+        text = """
+.redirect wl_cfg -> p
+p:
+    waite.idle cmd
+p_after:
+    jmp wl_wait
+"""
+        with self.assertRaisesRegex(cpt_asm.AsmError, "protected"):
+            self.patch(text)
+        with self.assertRaisesRegex(cpt_asm.AsmError, "protected"):
+            self.patch(text, allow_protected=True)
+
+    def test_overlay_tags(self):
+        patch = self.patch_file("wl_patch_mid.s")
+        blocks = hwcheck.blocks_of(patch.image, 0x800)
+        self.assertTrue(blocks)
+        for addr, (d, s, a, length, end) in blocks.items():
+            op = (end >> 26) & 0x1F
+            if op in cpt_asm.TAGGED_OPS:
+                self.assertEqual((end >> 12) & 0xFF, s & 0xFF, hex(addr))
+        self.check_patch(patch)
 
     def test_phex_layout_and_crc(self):
         patch = self.patch_file("wl_patch_mid.s")
