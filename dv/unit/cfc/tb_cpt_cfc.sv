@@ -13,7 +13,12 @@ module tb_cpt_cfc;
 
   parameter bit PatchEnable = 1'b1;
 
+  // Protected range of the checker here, apart from the ROM's own
+  localparam logic [RomAw-1:0] ProtLo = 11'h010;
+  localparam logic [RomAw-1:0] ProtHi = 11'h05F;
+
   localparam int WatchdogCycles = 400000;
+  localparam int DefaultWaitLimit = 1000;
   localparam int WaitCycles = 6;
   localparam int TailCycles = 24;
   localparam int NoError = -1;
@@ -40,7 +45,9 @@ module tb_cpt_cfc;
   ureg_rsp_t ureg_rsp;
 
   cpt_cfc #(
-    .PatchEnable(PatchEnable)
+    .PatchEnable(PatchEnable),
+    .ProtLo     (ProtLo),
+    .ProtHi     (ProtHi)
   ) dut (
     .clk_i       (clk),
     .rst_ni      (rst_n),
@@ -109,6 +116,7 @@ module tb_cpt_cfc;
     bit          zero_entry;
     int          writes;
     int          job_end;
+    bit          idle;
     logic [15:0] s;
     logic [15:0] a;
     logic [15:0] d;
@@ -192,6 +200,7 @@ module tb_cpt_cfc;
     b.zero_entry = zero_entry;
     b.writes = writes;
     b.job_end = job_end;
+    b.idle = 1'b0;
     b.s = '0;
     b.a = '0;
     b.d = '0;
@@ -343,6 +352,7 @@ module tb_cpt_cfc;
     foreach (blk[i]) begin
       int pc;
       insn_br_t br;
+      insn_waite_t wt;
       insn_stat_t st;
       pc = blk[i].base;
       mem[pc] = make_hdr(OpSigD, '0, blk[i].d);
@@ -362,7 +372,14 @@ module tb_cpt_cfc;
       end
       br = insn_br_t'(make_word(end_opcode(blk[i].kind), 26'($urandom())));
       br.target = (blk[i].target >= 0) ? 12'(blk[blk[i].target].base) : '0;
-      mem[pc+3+blk[i].body] = with_parity(32'(br));
+      if (is_tagged(br.opcode)) begin
+        br.tag = blk[i].s[TagW-1:0];
+      end
+      wt = insn_waite_t'(br);
+      if (wt.opcode == OpWaitEvent) begin
+        wt.idle = blk[i].idle;
+      end
+      mem[pc+3+blk[i].body] = with_parity(32'(wt));
     end
     foreach (redir[r]) begin
       cam_t c;
@@ -436,6 +453,8 @@ module tb_cpt_cfc;
   int                  redirect_extra [int];
   int                  hang_pc;
   int                  wait_len;
+  int                  upset          [int];
+  logic [   WaitW-1:0] wlim;
 
   // Walker and reference state
   int                  seq_stack      [            $];
@@ -510,8 +529,10 @@ module tb_cpt_cfc;
     pc_alias.delete();
     force_next.delete();
     redirect_extra.delete();
+    upset.delete();
     hang_pc  = -1;
     wait_len = WaitCycles;
+    wlim     = WaitW'(DefaultWaitLimit);
   endfunction
 
   // Reference model of the word checks
@@ -519,14 +540,20 @@ module tb_cpt_cfc;
                                    logic [15:0] src_sig);
     insn_hdr_t h;
     insn_t insn;
+    insn_end_t e;
+    insn_waite_t wt;
     opcode_e op;
     word_kind_e kind;
     bit pc_ok;
+    bit prot;
     h = insn_hdr_t'(w);
     insn = insn_t'(w);
+    e = insn_end_t'(w);
+    wt = insn_waite_t'(w);
     op = insn.opcode;
     kind = word_kind(w);
     pc_ok = (seen_pc < 'h800) || (PatchEnable && (seen_pc <= 'h9FF));
+    prot = (seen_pc >= int'(ProtLo)) && (seen_pc <= int'(ProtHi));
     if (!parity_ok(w)) begin
       ref_error(cycle, ErrParity, seen_pc);
       if (!pc_ok) begin
@@ -534,7 +561,7 @@ module tb_cpt_cfc;
       end
       return;
     end
-    if (!pc_ok || (kind == KindIllegal)) begin
+    if (!pc_ok || (kind == KindIllegal) || ((op == OpWaitEvent) && wt.idle && !prot)) begin
       ref_error(cycle, ErrIllegal, seen_pc);
       return;
     end
@@ -592,7 +619,7 @@ module tb_cpt_cfc;
           end
         end else if (kind == KindBlkEnd) begin
           r_count++;
-          if (r_count != r_len) begin
+          if ((r_count != r_len) || (is_tagged(op) && (e.tag != r_sreg[TagW-1:0]))) begin
             ref_error(cycle, ErrBlockLen, seen_pc);
           end else if (is_waiting(op)) begin
             exp_chk[cycle+1] = 1'b1;
@@ -718,13 +745,20 @@ module tb_cpt_cfc;
             {r_sreg, r_areg} = r_stack.pop_back();
           end
           OpWaitTimer, OpWaitEvent, OpWinReq: begin
+            bit bounded;
+            bounded = (insn.opcode == OpWaitEvent) && !w[25];
             slot(x + wait_len);
             tr[x].exec.wait_begin = 1'b1;
             tr[x+wait_len-1].exec.wait_end = 1'b1;
             for (int k = x; k < x + wait_len; k++) begin
               tr[k].exec.waiting = 1'b1;
+              tr[k].exec.bounded_wait = bounded;
               tr[k].exec.pc = 12'(fetch_pc);
               tr[k].pc_set = 1'b1;
+            end
+            // Waited WAIT_LIMIT cycles in the cycle x + limit, ending or not
+            if (bounded && (wlim != 0) && (wait_len > int'(wlim))) begin
+              ref_error(x + int'(wlim), ErrTimeout, fetch_pc);
             end
             cur = x + wait_len;
           end
@@ -740,6 +774,10 @@ module tb_cpt_cfc;
         if (taken) begin
           cur = x + 2;
         end
+      end
+      // A fetch upset: the next word comes from elsewhere with no bubble
+      if (upset.exists(fetch_pc)) begin
+        next_pc = upset[fetch_pc];
       end
       pc = next_pc;
     end
@@ -843,7 +881,7 @@ module tb_cpt_cfc;
       exp_first_cls = ref_cls;
       exp_first_pc = ref_pc;
     end
-    if (ref_cls != int'(ErrAbort)) begin
+    if ((ref_cls != int'(ErrAbort)) && (exp_consec < 65535)) begin
       exp_consec++;
     end
     foreach (exp_chk[k]) begin
@@ -888,13 +926,15 @@ module tb_cpt_cfc;
       #1;
       drive(tr[k]);
       if ($test$plusargs("dump")) begin
-        $display("%s %0d: word %0b %03h %08h %0b, exec %03h d%0d c%0b r%0b v%0b s%0b w%0b", name,
-                 k, tr[k].word.valid, tr[k].word.pc, tr[k].word.word, tr[k].word.redirect,
-                 tr[k].exec.pc, tr[k].exec.depth, tr[k].exec.call, tr[k].exec.ret,
-                 tr[k].exec.vector, tr[k].exec.stall, tr[k].exec.waiting);
+        $display("%s %0d: word %0b %03h %08h %0b, exec %03h d%0d c%0b r%0b v%0b s%0b w%0b b%0b",
+               name, k, tr[k].word.valid, tr[k].word.pc, tr[k].word.word, tr[k].word.redirect,
+               tr[k].exec.pc, tr[k].exec.depth, tr[k].exec.call, tr[k].exec.ret,
+               tr[k].exec.vector, tr[k].exec.stall, tr[k].exec.waiting,
+               tr[k].exec.bounded_wait);
       end
       if (k == 0) begin
         cfg.timeout <= tmo;
+        cfg.wait_limit <= wlim;
       end
       @(negedge clk);
       if (err.valid) begin
@@ -1726,13 +1766,265 @@ module tb_cpt_cfc;
   endtask
 
   // ---------------------------------------------------------------------------
+  // Block-end tags, idle waits and the event wait bound
+  // ---------------------------------------------------------------------------
+
+  end_e tagged_ends[7] = '{EndJmp, EndBr, EndLoop, EndCall, EndRet, EndWaitE, EndHalt};
+
+  function automatic int main_block_of(end_e kind);
+    unique case (kind)
+      EndJmp:   return b_exit;
+      EndBr:    return b_guard;
+      EndLoop:  return b_loop;
+      EndCall:  return b_join;
+      EndRet:   return b_leaf;
+      EndWaitE: return b_wait;
+      default:  return b_halt;
+    endcase
+  endfunction
+
+  // One tag bit flipped, parity kept: BLOCK_LEN at that block end
+  task automatic t_tag(end_e kind);
+    int pc;
+    int bit_index;
+    prog_main();
+    pc = end_pc(main_block_of(kind));
+    bit_index = 12 + $urandom_range(TagW - 1);
+    mem[pc][bit_index] = !mem[pc][bit_index];
+    mem[pc] = with_parity(mem[pc]);
+    knobs_clear();
+    plan_main(1'b0, 1, 1'b1);
+    tmo = 100;
+    trace_begin();
+    walk(blk[b_guard].base);
+    if ((ref_cls != int'(ErrBlockLen)) || (ref_pc != pc)) begin
+      fail($sformatf("tag of %s: reference finds class %0d at %03h", kind.name(), ref_cls, ref_pc));
+    end
+    recover(rec_pc());
+    idle(TailCycles);
+    play($sformatf("tag of %s", kind.name()));
+  endtask
+
+  // A fetch upset lands on the block end of another block at the same body
+  // position. The body count passes and only the tag catches it.
+  task automatic t_tag_alias(int variant);
+    int from_pc;
+    int to_blk;
+    int from_blk;
+    int tries;
+    string name;
+    tries = 0;
+    do begin
+      prog_main();
+      unique case (variant)
+        0: begin
+          from_blk = b_guard;
+          to_blk = b_join;
+          name = "a CALL";
+        end
+        1: begin
+          from_blk = b_guard;
+          to_blk = b_leaf;
+          name = "a RET";
+        end
+        2: begin
+          from_blk = b_join;
+          to_blk = b_wait;
+          name = "a WAITE";
+        end
+        default: begin
+          from_blk = b_call2;
+          to_blk = b_exit;
+          name = "a JMP";
+        end
+      endcase
+      tries++;
+    end while ((blk[from_blk].s[TagW-1:0] == blk[to_blk].s[TagW-1:0]) && (tries < 16));
+    if (blk[from_blk].body != blk[to_blk].body) begin
+      $fatal(1, "tag alias: blocks %0d and %0d differ in length", from_blk, to_blk);
+    end
+    from_pc = body_pc(from_blk, blk[from_blk].body - 1);
+    knobs_clear();
+    plan_main(1'b0, 1, 1'b1);
+    upset[from_pc] = end_pc(to_blk);
+    tmo = 100;
+    trace_begin();
+    walk(blk[b_guard].base);
+    if ((ref_cls != int'(ErrBlockLen)) || (ref_pc != end_pc(to_blk))) begin
+      fail($sformatf("tag alias: reference finds class %0d at %03h", ref_cls, ref_pc));
+    end
+    recover(rec_pc());
+    idle(TailCycles);
+    play($sformatf("upset onto %s of another block", name));
+  endtask
+
+  // Blocks of a header and a block end only, entered by a jump, a branch, a
+  // call, a return and optionally a mid-block redirect. Every tag is compared
+  // two cycles after its SIGS loaded Sreg.
+  task automatic t_short_blocks(bit with_redirect);
+    int b_top, b_a, b_b, b_w, b_c, b_end, b_s1, b_s2, b_s3, b_o;
+    prog_clear();
+    org('h000);
+    b_top = add_blk(0, EndJmp, 1, 1);
+    b_a = add_blk(0, EndCall, 6);
+    b_b = add_blk(0, EndBr, 1);
+    b_w = add_blk(with_redirect ? 1 : 0, EndWaitE);
+    b_c = add_blk(0, EndCall, 7);
+    b_end = add_blk(0, EndHalt);
+    b_s1 = add_blk(0, EndRet);
+    b_s2 = add_blk(0, EndCall, 6);
+    b_s3 = add_blk(0, EndRet);
+    b_rec = add_blk(2, EndWaitT, -1, 1);
+    b_rec_end = add_blk(1, EndHalt);
+    if (with_redirect) begin
+      org('h800);
+      b_o = add_blk(0, EndJmp, b_c);
+      add_redirect(b_w, 1, b_o);
+    end
+    build();
+    knobs_clear();
+    plan[end_pc(b_b)] = '{1'b1, 1'b0};
+    tmo = 100;
+    trace_begin();
+    walk(blk[b_top].base);
+    idle(TailCycles);
+    ref_timeout(100);
+    if (ref_src_cycle >= 0) begin
+      fail($sformatf("short blocks: reference finds %0d at %0d", ref_cls, ref_src_cycle));
+    end
+    play(with_redirect ? "shortest blocks with a redirect" : "shortest blocks");
+    if (with_redirect) begin
+      exp_in_patched = 1'b1;
+    end
+  endtask
+
+  // An idle wait in and around the protected range, and in the overlay
+  task automatic t_idle_wait(int variant);
+    int b_top, b_idle, base;
+    string name;
+    unique case (variant)
+      0: begin
+        base = 'h20;
+        name = "idle wait inside the protected range";
+      end
+      1: begin
+        base = int'(ProtLo) - 4;
+        name = "idle wait at the first protected word";
+      end
+      2: begin
+        base = int'(ProtHi) - 4;
+        name = "idle wait at the last protected word";
+      end
+      3: begin
+        base = int'(ProtLo) - 5;
+        name = "idle wait below the protected range";
+      end
+      4: begin
+        base = int'(ProtHi) - 3;
+        name = "idle wait above the protected range";
+      end
+      default: begin
+        base = 'h800;
+        name = "idle wait in the overlay";
+      end
+    endcase
+    prog_clear();
+    org('h000);
+    b_top = add_blk(0, EndJmp, 1, 1);
+    org(base);
+    b_idle = add_blk(1, EndWaitE);
+    b_halt = add_blk(1, EndHalt);
+    org('h100);
+    b_rec = add_blk(2, EndWaitT, -1, 1);
+    b_rec_end = add_blk(1, EndHalt);
+    blk[b_idle].idle = 1'b1;
+    build();
+    knobs_clear();
+    wlim = WaitW'(20);
+    wait_len = 3 * int'(wlim);
+    tmo = 100;
+    trace_begin();
+    walk(blk[b_top].base);
+    if (variant <= 2) begin
+      if (ref_src_cycle >= 0) begin
+        fail($sformatf("%s: reference finds %0d at %0d", name, ref_cls, ref_src_cycle));
+      end
+    end else begin
+      if ((ref_cls != int'(ErrIllegal)) || (ref_pc != end_pc(b_idle))) begin
+        fail($sformatf("%s: reference finds class %0d at %03h", name, ref_cls, ref_pc));
+      end
+      if (base >= 'h800) begin
+        exp_in_patched = 1'b1;
+      end
+      recover(rec_pc());
+    end
+    idle(TailCycles);
+    play(name);
+  endtask
+
+  // WAITE bound: a wait of exactly the limit passes, one cycle more times out
+  // with the WAITE's PC, and a limit of 0 never fires
+  task automatic t_wait_limit(int variant, int limit);
+    int begin_at;
+    string name;
+    prog_main();
+    knobs_clear();
+    plan_main(1'b0, 1, 1'b1);
+    wlim = WaitW'(limit);
+    unique case (variant)
+      0: begin
+        wait_len = limit;
+        name = $sformatf("event wait of %0d cycles, limit %0d", wait_len, limit);
+      end
+      1: begin
+        wait_len = limit + 1;
+        name = $sformatf("event wait of %0d cycles, limit %0d", wait_len, limit);
+      end
+      2: begin
+        wait_len = 3 * limit;
+        name = $sformatf("event wait of %0d cycles, limit %0d", wait_len, limit);
+      end
+      default: begin
+        wait_len = 5000;
+        name = $sformatf("event wait of %0d cycles, limit disabled", wait_len);
+      end
+    endcase
+    tmo = 100;
+    trace_begin();
+    walk(blk[b_guard].base);
+    begin_at = -1;
+    foreach (tr[k]) begin
+      if ((begin_at < 0) && tr[k].exec.wait_begin && (int'(tr[k].exec.pc) == end_pc(b_wait))) begin
+        begin_at = k;
+      end
+    end
+    if ((variant == 1) || (variant == 2)) begin
+      if ((ref_cls != int'(ErrTimeout)) || (ref_pc != end_pc(b_wait)) ||
+          (ref_src_cycle != begin_at + limit)) begin
+        fail($sformatf("%s: reference finds class %0d at %03h in cycle %0d, wait began in %0d",
+                       name, ref_cls, ref_pc, ref_src_cycle, begin_at));
+      end
+      recover(rec_pc());
+    end else if (ref_src_cycle >= 0) begin
+      fail($sformatf("%s: reference finds %0d at %0d", name, ref_cls, ref_src_cycle));
+    end
+    idle(TailCycles);
+    play(name);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Sequence
   // ---------------------------------------------------------------------------
 
   initial begin
     failures = 0;
     rst_n = 1'b0;
-    cfg = '{timeout: 16'd100, retry_limit: 8'd3, err_limit: 8'd4};
+    cfg = '{
+        timeout: 16'd100,
+        wait_limit: WaitW'(DefaultWaitLimit),
+        retry_limit: 8'd3,
+        err_limit: 8'd4
+    };
     word = '0;
     exec_ev = '0;
     cap_err = 1'b0;
@@ -1750,6 +2042,7 @@ module tb_cpt_cfc;
     exp_in_patched = 1'b0;
     exp_logged = 1'b0;
     tmo = 100;
+    wlim = WaitW'(DefaultWaitLimit);
     repeat (3) @(posedge clk);
     #1;
     rst_n <= 1'b1;
@@ -1757,6 +2050,9 @@ module tb_cpt_cfc;
     if (!PatchEnable) begin
       t_clean(1'b0, 2, 30, 1'b1);
       t_no_overlay();
+      for (int v = 0; v < 5; v++) begin
+        t_idle_wait(v);
+      end
       t_ureg();
     end else begin
       t_clean(1'b0, 3, 30, 1'b0);
@@ -1799,6 +2095,23 @@ module tb_cpt_cfc;
       for (int k = 0; k < 4; k++) begin
         t_random(12);
       end
+      foreach (tagged_ends[i]) begin
+        t_tag(tagged_ends[i]);
+      end
+      for (int v = 0; v < 4; v++) begin
+        t_tag_alias(v);
+      end
+      t_short_blocks(1'b0);
+      t_short_blocks(1'b1);
+      for (int v = 0; v < 6; v++) begin
+        t_idle_wait(v);
+      end
+      t_wait_limit(0, 40);
+      t_wait_limit(1, 40);
+      t_wait_limit(2, 40);
+      t_wait_limit(1, 1);
+      t_wait_limit(3, 0);
+      t_ureg();
       t_reset_mid();
       t_ureg();
     end
