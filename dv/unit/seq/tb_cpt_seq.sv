@@ -96,6 +96,19 @@ module tb_cpt_seq;
   // Encoders
   // ---------------------------------------------------------------------------
 
+  // Every block here has the same S, so every block end carries one tag. A
+  // nonzero flip gives every block end a wrong tag, which the sequencer must
+  // pass to the checker unchanged and otherwise ignore.
+  localparam logic [15:0] HdrSig = 16'h2222;
+  logic [TagW-1:0] tag_flip = '0;
+
+  // Build every WAITE as an idle wait
+  bit waite_idle = 1'b0;
+
+  function automatic logic [TagW-1:0] end_tag();
+    return HdrSig[TagW-1:0] ^ tag_flip;
+  endfunction
+
   function automatic logic [31:0] par(logic [31:0] w);
     w[31] = 1'b0;
     w[31] = ^w;
@@ -213,8 +226,9 @@ module tb_cpt_seq;
   endfunction
 
   function automatic logic [31:0] e_op(opcode_e op);
-    insn_t i = '0;
+    insn_end_t i = '0;
     i.opcode = op;
+    if (is_tagged(op)) i.tag = end_tag();
     return par(i);
   endfunction
 
@@ -230,6 +244,7 @@ module tb_cpt_seq;
     i.opcode = op;
     i.cond = cond;
     i.lc = lc;
+    i.tag = end_tag();
     i.target = target;
     return par(i);
   endfunction
@@ -243,10 +258,12 @@ module tb_cpt_seq;
     return par(i);
   endfunction
 
-  function automatic logic [31:0] e_waite(logic [7:0] mask);
+  function automatic logic [31:0] e_waite(logic [7:0] mask, bit idle = 1'b0);
     insn_waite_t i = '0;
     i.opcode = OpWaitEvent;
-    i.mask   = mask;
+    i.idle = idle || waite_idle;
+    i.tag = end_tag();
+    i.mask = mask;
     return par(i);
   endfunction
 
@@ -300,7 +317,7 @@ module tb_cpt_seq;
 
   function automatic void hdr();
     emit(e_hdr(OpSigD, 16'h1111));
-    emit(e_hdr(OpSigS, 16'h2222));
+    emit(e_hdr(OpSigS, HdrSig));
     emit(e_hdr(OpSigA, 16'h3333));
   endfunction
 
@@ -1124,6 +1141,20 @@ module tb_cpt_seq;
         waitt_len <= 0;
       end
 
+      // Every hand-built block end carries the tag its program was given
+      if (cfc_word.valid && (^cfc_word.word == 1'b0) &&
+          is_tagged(opcode_e'(cfc_word.word[30:26])) &&
+          (insn_end_t'(cfc_word.word).tag != end_tag())) begin
+        tb_error($sformatf("block end at %03h with tag %02h", cfc_word.pc,
+                           insn_end_t'(cfc_word.word).tag));
+      end
+
+      // Only a WAITE without the idle bit has a bounded wait
+      if (cfc_exec.bounded_wait != ((cfc_exec.waiting || cfc_exec.wait_end) &&
+                                    (exec_insn.opcode == OpWaitEvent) && !exec_word[25])) begin
+        tb_error("bounded_wait differs from the WAITE in execute");
+      end
+
       // The safe point is the idle wait
       if (safe && !(cfc_exec.waiting && exec_insn.opcode == OpWaitEvent &&
                     cfc_exec.depth == 0 && cfc_exec.pc < 12'h800)) begin
@@ -1700,7 +1731,7 @@ module tb_cpt_seq;
     emit(e_br(OpJmp, 0, 0, L("idle")));
     label("idle");
     hdr();
-    emit(e_waite(8'(1 << EvCmd)));
+    emit(e_waite(8'(1 << EvCmd), 1'b1));
     label("job");
     hdr();
     emit(e_stat(StatStatus, 0, 0, 0, 16'h0001));
@@ -1947,6 +1978,16 @@ module tb_cpt_seq;
     check_mem("basic", 8'h19, 32'd2);
     check_mem("basic", 8'h1A, 32'd12);
 
+    // The same program with a wrong tag on every JMP, BR, BLC, CALL, RET and
+    // HALT runs exactly as before
+    tag_flip = 8'hA5;
+    clear_schedule();
+    build(0);
+    run_program("basic with wrong tags");
+    check_mem("basic with wrong tags", 8'h10, 32'd12);
+    check_mem("basic with wrong tags", 8'h1A, 32'd12);
+    tag_flip = '0;
+
     // Units, waits and events; the schedule is written out here
     ready_pct = 50;
     clear_schedule();
@@ -1964,6 +2005,25 @@ module tb_cpt_seq;
     check_mem("units", 8'h23, 32'(1 << EvSweep));
     check_mem("units", 8'h25, 32'h0000_001F);
     check_mem("units", 8'h26, 32'h0000_0102);
+
+    // Its WAITEs with a wrong tag, then as idle waits
+    for (int variant = 0; variant < 2; variant++) begin
+      tag_flip = (variant == 0) ? 8'h5A : '0;
+      waite_idle = variant == 1;
+      clear_schedule();
+      wait_events = '{8'h00, 8'h00, 8'(1 << EvTick), 8'h00};
+      late_events = '{8'h00, 8'h00, 8'(1 << EvSweep), 8'h00};
+      wait_swap   = '{0, 0, 0, 0};
+      cap_all_q   = '{1, 0};
+      cap_any_q   = '{1, 0};
+      win_grant   = '{0, 1};
+      build(1);
+      run_program((variant == 0) ? "units with wrong tags" : "units with idle waits");
+      check_mem("units again", 8'h22, 32'(1 << EvTick));
+      check_mem("units again", 8'h23, 32'(1 << EvSweep));
+    end
+    tag_flip = '0;
+    waite_idle = 1'b0;
 
     clear_schedule();
     build(2);
