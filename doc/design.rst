@@ -77,7 +77,11 @@ A word is handed to the checker (``cfc_word_o.valid``) in the cycle it moves
 from decode to execute, that is when decode holds a valid word, execute is not
 stalled, and no flush happens in that cycle. A flushed word never reaches the
 checker. A word that fails parity or has an undefined opcode is handed to the
-checker but never executes.
+checker but never executes. Decode passes the idle bit of ``WAITE`` to
+execute, and execute raises ``cfc_exec.bounded_wait`` in every cycle that a
+``WAITE`` without it is there. The sequencer itself ignores the tag bits of
+a block end and waits the same way on both kinds of ``WAITE``, because the
+rules for both belong to the checker.
 
 Unit interfaces
 ---------------
@@ -174,12 +178,38 @@ signature stack's next depth. ``vector`` clears Sreg, Areg and the stack and
 restarts the block FSM, and a word in the same cycle belongs to the new block.
 ``waiting`` and ``stall`` hold the timer. ``buf_write`` counts toward the
 block's write limit from the passing SIGS on. ``job_end`` is taken when the
-next checkpoint commits it.
+next checkpoint commits it. ``bounded_wait`` and ``wait_begin`` drive the
+event wait bound.
 
 The timer restarts at every passing SIGS and at a vector, and counts every
 other cycle that is not held. With ``CFC_TIMEOUT`` = T, the next SIGS may
 arrive up to T counted cycles after the last one. Otherwise TIMEOUT is
 detected in the cycle the count reaches T, and ``err`` pulses one cycle later.
+
+At a tagged block end (JMP, BR, BLC, CALL, RET, HALT and WAITE) the checker
+compares bits [19:12] of the word with Sreg[7:0] in the cycle of the
+hand-over, next to the body count, and either mismatch is BLOCK_LEN. Sreg is
+always current there. SIGS loads it at the end of its own hand-over cycle,
+and the shortest block hands its block end over two cycles later. A CALL or
+RET changes Sreg at the end of its execute cycle, and the next word is handed
+over no earlier than two cycles after that, because the transfer flushes
+fetch and decode. A swap happens while the idle WAITE waits, after its tag
+was checked. The compare takes the word and Sreg from flops and feeds only
+the error register, so it stays off the sequencer's next-PC path.
+
+An idle WAITE (bit 25 set) is legal only at a PC from ``ProtLo`` to
+``ProtHi``, the module's parameters, which default to the values of
+``cpt_ucode_pkg``. Anywhere else, the overlay included, the word is ILLEGAL
+in its hand-over cycle, like an undefined opcode. Every other WAITE is
+bounded by ``WAIT_LIMIT``. A counter restarts at ``wait_begin`` and counts
+the cycles that ``bounded_wait`` stays high, so with ``WAIT_LIMIT`` = W and a
+WAITE that enters execute in cycle t, TIMEOUT is detected in cycle t + W if
+the WAITE is still in execute, even when its event ends the wait in that
+cycle, and ``err`` pulses in t + W + 1. A wait that ends in t + W − 1 passes.
+The error is logged with ``cfc_exec.pc``, the WAITE's PC. ``WAIT_LIMIT`` = 0
+disables the bound. The longest bounded waits of the ROM are the sweep waits
+(``waite sweep, refowed``), and the reset value lies far above them, so
+firmware changes it only for a sweep far longer than the ROM's jobs run.
 
 A mid-block redirect arrives as the overlay's SIGD with ``redirect`` set. It
 passes when the number of body words already taken from the source block
@@ -197,7 +227,8 @@ until ``vector``. The errors of other units are still reported.
 
 Word classes (SIGNATURE, ENTER_EXIT, BLOCK_LEN, PARITY and ILLEGAL) are logged
 with the word's PC and the others with ``cfc_exec.pc``. A word with bad parity
-or an undefined opcode raises only its own class. ``in_patched`` is set by any
+or an undefined opcode, and an idle WAITE outside the protected range, raise
+only their own class. ``in_patched`` is set by any
 word with a PC in the overlay. It is cleared, like the consecutive count, in
 the cycle of the checkpoint that commits a ``job_end``. So an error that drops
 the DONE write leaves both set. ABORT is not added to the consecutive count.

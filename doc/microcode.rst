@@ -90,6 +90,7 @@ Form                                              Meaning
 ``br cond, L``                                    ``z nz lt ge all notall any none grant nogrant``
 ``waitt imm|rs``                                  Timer wait
 ``waite ev, ...``                                 ``cmd tick sweep group refowed swap``
+``waite.idle ev, ...``                            Idle wait, protected range only
 ``wreq training|tracking|update, bound|rs``       Window request
 ================================================  ===================================================
 
@@ -121,6 +122,13 @@ The assembler refuses a block with more than 16 write-buffer writes (``rwr``
 and ``stat`` together), a body over 1,023 words, a branch to an unknown label,
 a fall-through off the end of a section and overlapping sections.
 
+Every ``waite`` must see an event within ``WAIT_LIMIT`` cycles, or the checker
+raises TIMEOUT. Only a wait that may last forever is written ``waite.idle``,
+which sets bit 25 of the word. The assembler accepts it only inside the
+``.protected`` range of the ROM and never in a patch, because the checker
+treats an idle wait anywhere else as an illegal word. The ROM's idle loop
+(``idle`` and ``idle_track``) holds the only two.
+
 Signatures
 ----------
 
@@ -132,6 +140,18 @@ gives s = S_i ⊕ A_i ⊕ d_j = S_j. This replaces the rule of "Control Flow
 Checking and Recovering by Compiler Signatures and Hardware Checking",
 section 2, which picks one predecessor per block and fails when a block has
 two successors that need different adjustments, as in a guarded loop.
+
+The assembler also writes bits [7:0] of S into bits [19:12] of the block's
+last word when that word is ``jmp``, ``br``, ``blc``, ``call``, ``ret``,
+``halt`` or ``waite`` (including the ``jmp`` it appends itself), and computes
+the parity over the tag. ``waitt`` and ``wreq`` use those bits for their
+operands and carry no tag. The checker compares the tag with Sreg as the word
+leaves decode, so a PC that lands on the block end of another block at the
+same body position is caught there. For example, in a block with S = 0x5A3C a
+``call`` to 0x1F0 is the word 0xEC03C1F0: opcode 0x1B, tag 0x3C, target
+0x1F0, and bit 31 set for even parity.
+Overlay blocks carry the tags of their own S, which is the replaced block's S
+for a whole-block redirect.
 
 A call clears Sreg and Areg, so a subroutine entry is checked with d = S. The
 same holds for the vectors. Their classes therefore have c = 0. The block
