@@ -17,6 +17,7 @@ bit                        tlm_patch_loaded = 1'b0;
 logic [31:0]               tlm_before[ResWords];
 logic [31:0]               tlm_after[ResWords];
 bit                        tlm_ref_owed = 1'b0;
+logic [15:0]               tlm_err_before[NumErrClasses];
 
 // What the monitors saw in the span
 cpt_tlm_pkg::tlm_request_t tlm_requests[$];
@@ -161,6 +162,10 @@ task automatic tlm_begin(bit have_cmd, int unsigned code);
   if (tlm_model == null || tlm_stale) tlm_start();
   u_apb.read(RegIrqStatus, data);
   tlm_ref_owed = data[IrqRefOwed];
+  for (int c = 1; c < NumErrClasses; c++) begin
+    u_apb.read(RegErrCount0 + 16'(4 * c), data);
+    tlm_err_before[c] = data[15:0];
+  end
   for (int k = 0; k < 16; k++) begin
     u_apb.read(RegParam0 + 16'(4 * k), data);
     tlm_model.params[k] = data;
@@ -317,8 +322,40 @@ task automatic tlm_check(string what = "");
   tlm_model.run_span(tlm_have_cmd, tlm_code);
   tlm_spans++;
 
-  if (tlm_model.errors != 0) tb_fail($sformatf("%sreference model: checker error, %s", tag, tlm_model.last_error));
   foreach (tlm_model.mismatches[i]) tb_fail($sformatf("%sreference model: %s", tag, tlm_model.mismatches[i]));
+
+  // Detected errors: counts by class, and the class and PC of the last one
+  foreach (tlm_model.detected[i]) begin
+    $display("[tb] %sreference model: error class %0d at 0x%03h predicted (%s)", tag, tlm_model.detected[i].cls,
+             tlm_model.detected[i].pc, tlm_model.detected[i].msg);
+  end
+  if (tlm_model.errors > cpt_tlm_pkg::MaxSpanErrors) tb_fail($sformatf("%sreference model: more than %0d errors, the model gave up",
+                                                                      tag, cpt_tlm_pkg::MaxSpanErrors));
+  for (int c = 1; c < NumErrClasses; c++) begin
+    int unsigned predicted = 0;
+    foreach (tlm_model.detected[i]) if (tlm_model.detected[i].cls == c) predicted++;
+    u_apb.read(RegErrCount0 + 16'(4 * c), data);
+    if (data[15:0] - tlm_err_before[c] != 16'(predicted)) begin
+      tb_fail($sformatf("%sreference model: %0d errors of class %0d in the span, %0d predicted%s", tag,
+                        data[15:0] - tlm_err_before[c], c, predicted,
+                        (predicted != 0) ? "" : $sformatf(" (last model error: %s)", tlm_model.last_error)));
+    end
+  end
+  if (tlm_model.detected.size() != 0) begin
+    cpt_tlm_pkg::tlm_error_t last = tlm_model.detected[$];
+    u_apb.read(RegErrLast, data);
+    if (!data[31] || data[3:0] != 4'(last.cls) || data[27:16] != last.pc) begin
+      tb_fail($sformatf("%sreference model: ERR_LAST class %0d PC 0x%03h, predicted class %0d PC 0x%03h", tag,
+                        data[3:0], data[27:16], last.cls, last.pc));
+    end
+  end
+  if (PatchEnable) begin
+    u_apb.read(PatchStatus, data);
+    if (data[9] != tlm_model.redirects) begin
+      tb_fail($sformatf("%sreference model: redirects %0s, predicted %0s", tag, data[9] ? "on" : "off",
+                        tlm_model.redirects ? "on" : "off"));
+    end
+  end
 
   foreach (written[a]) written[a] = 1'b0;
   foreach (tlm_model.log[i]) begin
@@ -430,8 +467,9 @@ task automatic tlm_check(string what = "");
     end
   end
 
-  $display("[tb] %sreference model: %0d steps (%0d from the overlay), %0d MRS, %0d DRAM commands and groups, %0d setting writes, %0d result writes, %0d window requests, %0d sweeps, %0d paybacks%s",
+  $display("[tb] %sreference model: %0d steps (%0d from the overlay), %0d errors, %0d MRS, %0d DRAM commands and groups, %0d setting writes, %0d result writes, %0d window requests, %0d sweeps, %0d paybacks%s",
            tag, tlm_model.steps - tlm_model.span_steps, tlm_model.overlay_steps - tlm_model.span_overlay_steps,
+           tlm_model.detected.size(),
            mrs_predicted.size(), commands, settings, results,
            tlm_requests.size(), tlm_model.sweeps[0] + tlm_model.sweeps[1] + tlm_model.sweeps[2] + tlm_model.sweeps[3],
            tlm_model.paybacks, tlm_model.tracked ? ", read codes after tracking taken from the ports" : "");

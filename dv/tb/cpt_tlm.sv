@@ -3,16 +3,27 @@
 // tlm_expect_job(cmd) right before it writes CMD (after PARAM and CTRL) and tlm_check()
 // once the job has ended and STATUS.WIN_HELD is clear. tlm_expect_idle() opens a span of
 // tracking ticks alone, and tlm_set_patch(image) names the patch that a swap made active.
-// Only spans without a detected error can be checked.
+// Control-flow errors (classes 1 to 8) are predicted and followed through the recovery
+// routine. A wait expiry cannot be timed here, so a test that provokes one sets
+// wait_expiries to the number of event waits that must run out.
 
 package cpt_tlm_pkg;
   import cpt_pkg::*;
+  import cpt_ucode_pkg::ProtLo;
+  import cpt_ucode_pkg::ProtHi;
 
   typedef struct {
     int unsigned kind;
     int unsigned addr;
     logic [31:0] data;
   } tlm_write_t;
+
+  // A detected error as the checker logs it
+  typedef struct {
+    int unsigned cls;
+    logic [11:0] pc;
+    string       msg;
+  } tlm_error_t;
 
   // A window request as the handshake monitor saw it
   typedef struct {
@@ -37,6 +48,9 @@ package cpt_tlm_pkg;
   localparam int unsigned TxTrack = 11;
 
   localparam int unsigned NumClasses = 5;
+
+  // Bounds of the modeled recovery: errors in one span and buffer entries per block
+  localparam int unsigned MaxSpanErrors = 16;
 
   // Documented fields of the edge unit's words
   localparam logic [31:0] LaneFields = 32'h0000_02FF;
@@ -99,6 +113,27 @@ package cpt_tlm_pkg;
     bit          pausing;
     bit          paused;
 
+    // Release and checkpoint state. release_kind is the window whose WREL has run and
+    // whose end the model cannot see; after an error it is unknown whether the release
+    // was taken or dropped, which release_unsure marks until the recovery asks.
+    int unsigned release_kind;
+    bit          release_unsure;
+    bit          setc_armed;
+    bit          job_overlay;
+    int unsigned wait_expiries = 0;
+    logic [11:0] wait_pc;
+    bit          wait_idle;
+    int unsigned checkpoint_at;
+    int unsigned rollback_addr[$];
+    logic [31:0] rollback_data[$];
+
+    // Checker registers the recovery routine reads
+    int unsigned consecutive = 0;
+    int unsigned last_class = 0;
+    int unsigned err_count[NumErrClasses];
+    tlm_error_t  detected[$];
+    bit          fell_back = 1'b0;
+
     // Unit register views
     logic [31:0] params[16];
     logic [15:0] cmd;
@@ -112,8 +147,9 @@ package cpt_tlm_pkg;
     logic [31:0] results[ResWords];
     bit          result_valid[ResWords];
 
-    // Live PHY codes, by class and bit or lane
+    // Live and committed PHY codes, by class and bit or lane
     logic [5:0]  codes[NumClasses][MaxBits];
+    logic [5:0]  committed[NumClasses][MaxBits];
 
     // Inputs from the monitors: result words after the span (sweep results), window
     // requests in order, and the mode-register writes seen on the command port
@@ -153,7 +189,11 @@ package cpt_tlm_pkg;
       foreach (edge_lane[i]) edge_lane[i] = '0;
       foreach (edge_vref_lane[i]) edge_vref_lane[i] = '0;
       foreach (edge_vref_bit[i]) edge_vref_bit[i] = '0;
-      foreach (codes[c, k]) codes[c][k] = '0;
+      foreach (codes[c, k]) begin
+        codes[c][k] = '0;
+        committed[c][k] = '0;
+      end
+      foreach (err_count[c]) err_count[c] = 0;
       foreach (results[i]) begin
         results[i] = '0;
         result_valid[i] = 1'b0;
@@ -188,6 +228,13 @@ package cpt_tlm_pkg;
       win_kind = WinNone;
       pausing = 1'b0;
       paused = 1'b0;
+      release_kind = WinNone;
+      release_unsure = 1'b0;
+      setc_armed = 1'b0;
+      job_overlay = 1'b0;
+      checkpoint_at = 0;
+      rollback_addr.delete();
+      rollback_data.delete();
     endfunction
 
     function void record(int unsigned kind, int unsigned addr, logic [31:0] data);
@@ -198,11 +245,98 @@ package cpt_tlm_pkg;
       log.push_back(entry);
     endfunction
 
-    function void check_error(string msg);
+    // Checkpoint: buffer entries written so far are kept, and the codes become the
+    // recovery point if a SETC is armed
+    function void checkpoint();
+      checkpoint_at = log.size();
+      rollback_addr.delete();
+      rollback_data.delete();
+      if (setc_armed) begin
+        foreach (codes[c, k]) committed[c][k] = codes[c][k];
+        setc_armed = 1'b0;
+      end
+    endfunction
+
+    // A detected control-flow error and the hardware's response in the next cycle:
+    // restore, drop of the uncommitted buffer entries, flush, fallback and the vector
+    function void check_error(int unsigned cls, string msg, logic [11:0] at = pc);
+      tlm_write_t kept[$];
+      tlm_error_t entry;
       errors++;
       last_error = msg;
-      record(TxError, pc, 0);
-      halted = 1'b1;
+      entry.cls = cls;
+      entry.pc = at;
+      entry.msg = msg;
+      detected.push_back(entry);
+      if (errors > MaxSpanErrors) begin
+        halted = 1'b1;
+        return;
+      end
+      err_count[cls]++;
+      consecutive++;
+      last_class = cls;
+
+      // Settings back to the recovery point
+      foreach (codes[c, k]) begin
+        if (codes[c][k] != committed[c][k]) begin
+          codes[c][k] = committed[c][k];
+          code_log[c][k].push_back(committed[c][k]);
+        end
+      end
+
+      // Uncommitted results, status and interrupt-cause words are dropped
+      while (rollback_addr.size() != 0) begin
+        results[rollback_addr.pop_back()] = rollback_data.pop_back();
+      end
+      foreach (log[i]) begin
+        if (i >= checkpoint_at && (log[i].kind == TxResult || log[i].kind == TxStatus || log[i].kind == TxIrq)) continue;
+        kept.push_back(log[i]);
+      end
+      log = kept;
+      record(TxError, at, cls);
+      checkpoint_at = log.size();
+
+      // A release queued before the error may or may not have been taken
+      if (release_kind != WinNone) release_unsure = 1'b1;
+      if (job_overlay && redirects) begin
+        redirects = 1'b0;
+        fell_back = 1'b1;
+      end
+      events_pending[EvSweep] = 1'b0;
+      pausing = 1'b0;
+      paused = 1'b0;
+      setc_armed = 1'b0;
+      waiting = 1'b0;
+      call_stack.delete();
+      sig_stack.delete();
+      sreg = '0;
+      areg = '0;
+      jump(RecoveryVector);
+    endfunction
+
+    // Window kind as the recovery routine reads it. After an error behind a WREL the
+    // recovery writes MR1 back only if the window was still held, so the next mode-register
+    // write on the bus tells which way it went. An update window looks the same either
+    // way and is taken as held.
+    function int unsigned read_win_kind();
+      if (release_unsure) begin
+        bit held = (release_kind == WinUpdate);
+        if (!held && mrs_seen.size() > mrs_count) begin
+          held = (mrs_seen[mrs_count] == ((1 << 16) | int'(params[1][13:0])));
+        end
+        release_unsure = 1'b0;
+        if (held) begin
+          for (int i = log.size() - 1; i >= 0; i--) begin
+            if (log[i].kind == TxRelease) begin
+              log[i].addr = WinNone;
+              break;
+            end
+          end
+          win_kind = release_kind;
+          release_kind = WinNone;
+        end
+      end
+      return win_kind;
     endfunction
 
     function void mismatch(string msg);
@@ -221,6 +355,11 @@ package cpt_tlm_pkg;
       foreach (sweeps[m]) sweeps[m] = 0;
       foreach (swept[c]) swept[c] = 1'b0;
       foreach (code_log[c, k]) code_log[c][k].delete();
+      foreach (codes[c, k]) committed[c][k] = codes[c][k];
+      detected.delete();
+      errors = 0;
+      fell_back = 1'b0;
+      checkpoint_at = 0;
       tracked = 1'b0;
       mrs_count = 0;
       paybacks = 0;
@@ -261,6 +400,7 @@ package cpt_tlm_pkg;
       if (fetch_pc >= OvlBase) begin
         if (fetch_pc > OvlLimit || !patch_enable) return '0;
         overlay_steps++;
+        job_overlay = 1'b1;
         return ovl[fetch_pc - OvlBase];
       end
       return rom[fetch_pc[10:0]];
@@ -285,8 +425,12 @@ package cpt_tlm_pkg;
       phy_index_t sel = phy_index_t'(index);
       int unsigned cls = sel.cls;
       record(TxSetting, index, value);
+      if (release_kind != WinNone && win_kind == WinNone) begin
+        check_error(ErrWindow, $sformatf("setting write 0x%03h after the window's WREL", index));
+        return;
+      end
       if (win_kind == WinNone) begin
-        check_error($sformatf("setting write 0x%03h outside a window", index));
+        check_error(ErrWindow, $sformatf("setting write 0x%03h outside a window", index));
         return;
       end
       if (cls >= NumClasses) return;
@@ -368,9 +512,16 @@ package cpt_tlm_pkg;
           return '0;
         end
         SpacePhy: return phy_read(index);
+        SpaceCfc: begin
+          if (index == CfcIdxLastClass) return last_class;
+          if (index == CfcIdxConsecutive) return consecutive;
+          if (index == CfcIdxInPatched) return 32'(job_overlay);
+          if (index >= CfcIdxCount0 && index < CfcIdxCount0 + NumErrClasses) return err_count[index-CfcIdxCount0];
+          return '0;
+        end
         // No refresh is ever owed on the modeled path (see step)
         SpaceDce: begin
-          if (index == DceIdxWinKind) return win_kind;
+          if (index == DceIdxWinKind) return read_win_kind();
           if (index == DceIdxHold) return 32'(hold);
           return '0;
         end
@@ -447,6 +598,11 @@ package cpt_tlm_pkg;
       endcase
     endfunction
 
+    // Block-ending words that carry the tag of their block
+    function bit has_tag(opcode_e op);
+      return op inside {OpJmp, OpBr, OpBrLoop, OpCall, OpRet, OpHalt, OpWaitEvent};
+    endfunction
+
     // Enter block at target: the next word must be its SIGD
     function void jump(logic [11:0] target);
       pc = target;
@@ -456,7 +612,7 @@ package cpt_tlm_pkg;
     // DRAM commands need a training or tracking window
     function void need_bus(string what);
       if (win_kind != WinTraining && win_kind != WinTracking) begin
-        check_error($sformatf("%s outside a training or tracking window", what));
+        check_error(ErrWindow, $sformatf("%s outside a training or tracking window", what));
       end
     endfunction
 
@@ -518,6 +674,12 @@ package cpt_tlm_pkg;
       if (halted) return 1'b0;
       if (waiting) begin
         logic [7:0] ready = events_pending & wait_mask;
+        // An event wait that the test made run out
+        if (!wait_idle && wait_expiries != 0) begin
+          wait_expiries--;
+          check_error(ErrTimeout, $sformatf("event wait at 0x%03h ran out", wait_pc), wait_pc);
+          return 1'b1;
+        end
         // The sweep is still running after a refresh-owed event
         if (wait_mask[EvRefOwed] && ready[EvSweep] && payback_seen()) begin
           events_taken = 8'(1 << EvRefOwed);
@@ -530,6 +692,7 @@ package cpt_tlm_pkg;
         events_taken = ready;
         events_pending &= ~wait_mask;
         waiting = 1'b0;
+        if (wait_idle) job_overlay = 1'b0;
         return 1'b1;
       end
 
@@ -539,16 +702,17 @@ package cpt_tlm_pkg;
       // through its own header words
       if (redirected && offset != 0 && header_step >= 3) begin
         if (body_count != offset || sreg != src_sig) begin
-          check_error($sformatf("mid-block redirect at 0x%03h: count %0d offset %0d", pc, body_count, offset));
-          return 1'b0;
+          check_error(ErrBlockLen, $sformatf("mid-block redirect at 0x%03h: count %0d offset %0d", pc, body_count,
+                                             offset));
+          return 1'b1;
         end
         header_step = 0;
       end
       pc = fetch_pc;
       steps++;
       if (^word !== 1'b0) begin
-        check_error($sformatf("parity at 0x%03h", pc));
-        return 1'b0;
+        check_error(ErrParity, $sformatf("parity at 0x%03h", pc));
+        return 1'b1;
       end
       op = opcode_e'(word[30:26]);
       rs_value = regs[word[21:18]];
@@ -558,17 +722,18 @@ package cpt_tlm_pkg;
       if (header_step < 3) begin
         logic [15:0] value = word[15:0];
         if (op != opcode_e'(OpSigD + header_step)) begin
-          check_error($sformatf("header word expected at 0x%03h", pc));
-          return 1'b0;
+          check_error(ErrEnterExit, $sformatf("header word expected at 0x%03h", pc));
+          return 1'b1;
         end
         if (op == OpSigD) begin
           sig_d = value;
         end else if (op == OpSigS) begin
           if ((sreg ^ areg ^ sig_d) != value) begin
-            check_error($sformatf("signature at 0x%03h: 0x%04h, expected 0x%04h", pc, sreg ^ areg ^ sig_d,
-                                  value));
-            return 1'b0;
+            check_error(ErrSignature, $sformatf("signature at 0x%03h: 0x%04h, expected 0x%04h", pc,
+                                                sreg ^ areg ^ sig_d, value));
+            return 1'b1;
           end
+          checkpoint();
           sreg = value;
           body_len = word[25:16];
           block_writes = 0;
@@ -581,23 +746,31 @@ package cpt_tlm_pkg;
         return 1'b1;
       end
       if (!is_legal(op)) begin
-        check_error($sformatf("illegal opcode at 0x%03h", pc));
-        return 1'b0;
+        check_error(ErrIllegal, $sformatf("illegal opcode at 0x%03h", pc));
+        return 1'b1;
+      end
+      if (op == OpWaitEvent && word[25] && (pc >= OvlBase || pc[10:0] < ProtLo || pc[10:0] > ProtHi)) begin
+        check_error(ErrIllegal, $sformatf("idle wait at 0x%03h outside the protected range", pc));
+        return 1'b1;
       end
       if (is_header(op)) begin
-        check_error($sformatf("header word inside a body at 0x%03h", pc));
-        return 1'b0;
+        check_error(ErrEnterExit, $sformatf("header word inside a body at 0x%03h", pc));
+        return 1'b1;
       end
       body_count++;
       if (is_block_end(op) && body_count != body_len) begin
-        check_error($sformatf("block length at 0x%03h: %0d, expected %0d", pc, body_count, body_len));
-        return 1'b0;
+        check_error(ErrBlockLen, $sformatf("block length at 0x%03h: %0d, expected %0d", pc, body_count, body_len));
+        return 1'b1;
+      end
+      if (has_tag(op) && word[19:12] != sreg[7:0]) begin
+        check_error(ErrBlockLen, $sformatf("block-end tag at 0x%03h: 0x%02h, Sreg 0x%04h", pc, word[19:12], sreg));
+        return 1'b1;
       end
       if (op == OpRamWr || op == OpStat) begin
         block_writes++;
         if (block_writes > BlockWriteLimit) begin
-          check_error($sformatf("more than %0d buffer writes in the block at 0x%03h", BlockWriteLimit, pc));
-          return 1'b0;
+          check_error(ErrWindow, $sformatf("more than %0d buffer writes in the block at 0x%03h", BlockWriteLimit, pc));
+          return 1'b1;
         end
       end
 
@@ -613,6 +786,8 @@ package cpt_tlm_pkg;
         OpRamRd: regs[word[25:22]] = results[8'(rs_value + 32'(word[7:0]))];
         OpRamWr: begin
           logic [7:0] addr = 8'(rs_value + 32'(word[7:0]));
+          rollback_addr.push_back(addr);
+          rollback_data.push_back(results[addr]);
           results[addr] = rt_value;
           result_valid[addr] = 1'b1;
           record(TxResult, addr, rt_value);
@@ -620,6 +795,7 @@ package cpt_tlm_pkg;
         OpStat: begin
           logic [31:0] value = word[22] ? rs_value : 32'(word[15:0]);
           record((word[25:24] == StatIrq) ? TxIrq : TxStatus, word[23], value);
+          if (word[23]) consecutive = 0;
         end
         OpMrs: begin
           need_bus("MRS");
@@ -641,9 +817,10 @@ package cpt_tlm_pkg;
           record(TxGroup, {word[17:14], word[25:24]}, word[23] ? rs_value : 32'(word[7:0]));
         end
         OpLoop: loops[word[25:24]] = word[23] ? 16'(rs_value) : word[15:0];
-        OpSetCommit: ;
+        OpSetCommit: setc_armed = 1'b1;
         OpWinRel: begin
           record(TxRelease, win_kind, 0);
+          if (win_kind != WinNone) release_kind = win_kind;
           granted = 1'b0;
           win_kind = WinNone;
         end
@@ -682,8 +859,8 @@ package cpt_tlm_pkg;
         end
         OpCall: begin
           if (call_stack.size() >= CallDepth) begin
-            check_error("call stack overflow");
-            return 1'b0;
+            check_error(ErrStack, "call stack overflow");
+            return 1'b1;
           end
           call_stack.push_back(pc + 1);
           sig_stack.push_back(sreg);
@@ -695,8 +872,8 @@ package cpt_tlm_pkg;
         end
         OpRet: begin
           if (call_stack.size() == 0) begin
-            check_error("call stack underflow");
-            return 1'b0;
+            check_error(ErrStack, "call stack underflow");
+            return 1'b1;
           end
           areg = sig_stack.pop_back();
           sreg = sig_stack.pop_back();
@@ -704,11 +881,15 @@ package cpt_tlm_pkg;
           return 1'b1;
         end
         OpWaitTimer: begin
+          checkpoint();
           jump(pc + 1);
           return 1'b1;
         end
         OpWaitEvent: begin
+          checkpoint();
           wait_mask = word[7:0];
+          wait_pc = pc;
+          wait_idle = word[25];
           waiting = 1'b1;
           jump(pc + 1);
           return 1'b1;
@@ -716,9 +897,18 @@ package cpt_tlm_pkg;
         OpWinReq: begin
           int unsigned kind = word[25:24];
           int unsigned bound = word[23] ? int'(rs_value[15:0]) : int'(word[15:0]);
+          if (win_kind != WinNone) begin
+            check_error(ErrWindow, $sformatf("window request at 0x%03h while a window is held", pc));
+            return 1'b1;
+          end
+          checkpoint();
           record(TxWreq, kind, bound);
           granted = take_grant(kind, bound);
-          if (granted) win_kind = kind;
+          if (granted) begin
+            win_kind = kind;
+            release_kind = WinNone;
+            release_unsure = 1'b0;
+          end
           jump(pc + 1);
           return 1'b1;
         end
