@@ -94,6 +94,66 @@ module cpt_tb_invariants
     !win_active && !win_active_q |-> codes == committed_q)
     else fail("codes outside a window differ from those at the end of the last window");
 
+  // Settled codes at every release. The controller must see SETTLE cycles of
+  // unchanged codes before a granted request falls. A block reset inside a
+  // window restores the codes and drops the request one edge apart, which the
+  // reset rules allow, so the checks skip the eight edges after rst_ni was low.
+  localparam int unsigned StableW = 4;
+  localparam int unsigned ResetQuiet = 8;
+
+  logic [CodesW-1:0]  codes_q;
+  logic [StableW-1:0] stable_q;
+  logic [StableW-1:0] settle_q;
+  logic [3:0]         reset_age_q;
+  logic               reset_near;
+  logic               release_fall;
+  logic               mstr_req_q;
+  logic               upd_req_q;
+  int unsigned        releases_checked = 0;
+  int unsigned        settle_min_seen = '1;
+
+  always @(posedge clk_i or negedge phy_rst_ni) begin
+    if (!phy_rst_ni) begin
+      codes_q <= '0;
+      stable_q <= '0;
+      mstr_req_q <= 1'b0;
+      upd_req_q <= 1'b0;
+    end else begin
+      mstr_req_q <= dfi_phymstr_req_o;
+      upd_req_q <= dfi_phyupd_req_o;
+      codes_q <= codes;
+      if (codes != codes_q) stable_q <= StableW'(1);
+      else if (stable_q != '1) stable_q <= stable_q + StableW'(1);
+    end
+  end
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) reset_age_q <= '0;
+    else if (reset_age_q != 4'(ResetQuiet)) reset_age_q <= reset_age_q + 4'd1;
+  end
+
+  assign reset_near = !rst_ni || reset_age_q != 4'(ResetQuiet);
+  assign release_fall = (mstr_granted_q && mstr_req_q && !dfi_phymstr_req_o) ||
+                        (upd_granted_q && upd_req_q && !dfi_phyupd_req_o);
+
+  always @(posedge clk_i) begin
+    if (enable && phy_rst_ni && !reset_near && release_fall) begin
+      releases_checked++;
+      if (stable_q < settle_min_seen) settle_min_seen = stable_q;
+    end
+  end
+
+  CodesStableWithoutWindow: assert property (@(posedge clk_i) disable iff (!enable || !phy_rst_ni || reset_near)
+    !$past(win_active) |-> $stable(codes))
+    else fail("a delay or Vref code changed while no window was granted");
+
+  SettledBeforeRelease: assert property (@(posedge clk_i) disable iff (!enable || !phy_rst_ni || reset_near)
+    release_fall |-> stable_q >= settle_q)
+    else fail($sformatf("window released %0d cycles after a code change, SETTLE %0d", stable_q, settle_q));
+
+  SettledBeforeReleaseCover: cover property (@(posedge clk_i) disable iff (!enable || !phy_rst_ni)
+    release_fall && stable_q == settle_q);
+
   // APB transfers as the port completes them
   logic apb_done;
   logic apb_ok_write;
@@ -101,6 +161,12 @@ module cpt_tb_invariants
   assign apb_done = psel_i && penable_i && pready_o;
   assign apb_ok_write = apb_done && pwrite_i && !pslverr_o;
   assign apb_ok_read = apb_done && !pwrite_i && !pslverr_o;
+
+  // SETTLE as firmware programs it, back to 4 in a block reset
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) settle_q <= StableW'(4);
+    else if (apb_ok_write && paddr_i == 16'h0C0) settle_q <= pwdata_i[StableW-1:0];
+  end
 
   logic [11:0] irq_enable_q;
   always @(posedge clk_i or negedge rst_ni) begin

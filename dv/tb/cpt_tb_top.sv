@@ -198,6 +198,8 @@ module tb
     $display("[tb] windows: training %0d tracking %0d update %0d, withdrawn %0d/%0d/%0d, releases checked %0d",
              u_mc.windows[0], u_mc.windows[1], u_mc.windows[2], u_mc.withdrawn[0], u_mc.withdrawn[1],
              u_mc.withdrawn[2], u_mc.releases_checked);
+    $display("[tb] releases: %0d checked for settled codes, fewest stable cycles %0d",
+             dut.u_tb_invariants.releases_checked, dut.u_tb_invariants.settle_min_seen);
     $display("[tb] traffic: controller %0d commands, block %0d commands, %0d refreshes, %0d captures",
              u_mc.mc_commands, u_mc.block_commands, u_phy.u_rank.refreshes, u_phy.captures);
     if (total_errors() == 0) begin
