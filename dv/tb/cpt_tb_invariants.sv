@@ -139,7 +139,8 @@ module cpt_tb_invariants
   always @(posedge clk_i) begin
     if (enable && phy_rst_ni && !reset_near && release_fall) begin
       releases_checked++;
-      if (stable_q < settle_min_seen) settle_min_seen = stable_q;
+      if (codes != codes_q) settle_min_seen = 0;
+      else if (stable_q < settle_min_seen) settle_min_seen = stable_q;
     end
   end
 
@@ -148,8 +149,9 @@ module cpt_tb_invariants
     else fail("a delay or Vref code changed while no window was granted");
 
   SettledBeforeRelease: assert property (@(posedge clk_i) disable iff (!enable || !phy_rst_ni || reset_near)
-    release_fall |-> stable_q >= settle_q)
-    else fail($sformatf("window released %0d cycles after a code change, SETTLE %0d", stable_q, settle_q));
+    release_fall |-> stable_q >= settle_q && codes == codes_q)
+    else fail($sformatf("window released %0d cycles after a code change, SETTLE %0d%s", stable_q, settle_q,
+                        (codes != codes_q) ? ", and a code changed as the request fell" : ""));
 
   SettledBeforeReleaseCover: cover property (@(posedge clk_i) disable iff (!enable || !phy_rst_ni)
     release_fall && stable_q == settle_q);

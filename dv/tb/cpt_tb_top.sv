@@ -319,6 +319,7 @@ module tb
   `include "test_train.svh"
   `include "test_swap.svh"
   `include "test_recovery.svh"
+  `include "test_release.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -387,6 +388,9 @@ module tb
       "release_order": test_release_order();
       "wb_overflow": test_wb_overflow();
       "reset_in_track": test_reset_in_track();
+      "release_setting_race": test_release_setting_race();
+      "wait_bound": test_wait_bound();
+      "block_end_tag": test_block_end_tag();
       default: tb_fail($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -670,6 +670,7 @@ package cpt_tlm_pkg;
       logic [31:0] rs_value;
       logic [31:0] rt_value;
       logic [31:0] result;
+      int unsigned errors_at;
 
       if (halted) return 1'b0;
       if (waiting) begin
@@ -774,6 +775,7 @@ package cpt_tlm_pkg;
         end
       end
 
+      errors_at = errors;
       case (op)
         OpAlu: if (alu(word[3:0], rs_value, rt_value, result)) regs[word[25:22]] = result;
         OpAluI: if (alu(word[17:14], rs_value, 32'(word[13:0]), result)) regs[word[25:22]] = result;
@@ -914,6 +916,8 @@ package cpt_tlm_pkg;
         end
         default: ;
       endcase
+      // An error at execute has already sent the model to the recovery vector
+      if (errors != errors_at) return 1'b1;
       pc = pc + 1;
       return 1'b1;
     endfunction

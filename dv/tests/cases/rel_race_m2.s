@@ -1,0 +1,13 @@
+; Setting write two words ahead of the release, for top_release_setting_race
+
+.include "abi.inc"
+
+.redirect job_done_release -> p_release
+
+p_release:
+    movr r2, regs.param14
+    movw phy.rd_vref[lane 0], r2
+    setc
+    wrel
+
+.include "rel_race.inc"

@@ -1,0 +1,14 @@
+; Setting write two words behind the release, for top_release_setting_race
+
+.include "abi.inc"
+
+.redirect job_done_release -> p_release
+
+p_release:
+    movr r2, regs.param14
+    setc
+    wrel
+    li r3, 0
+    movw phy.rd_vref[lane 0], r2
+
+.include "rel_race.inc"
