@@ -4,7 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
-R8 came from the top-level tests and changed the design as stated.
+R8 came from the top-level tests and changed the design as stated. R9
+corrected a test.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -187,3 +188,13 @@ listed in the known issues.
        rises.
      - Assertion ``TypeStableWhileLow``; the port checks of every top-level
        test
+   * - R9
+     - ``top_swap_back_to_back_track`` expected no window request and the
+       DRAM out of MPR mode right after each job. A tracking tick that comes
+       during a job stays pending and is taken at the next idle wait, and its
+       request waits for the job's release (R6), so a tracking window
+       legitimately follows the job. The test was wrong, not the design.
+     - Low
+     - With tracking on, the end-of-job checks wait until 64 quiet cycles
+       have passed, accepting only a tracking request meanwhile.
+     - ``top_swap_back_to_back_track`` (five seeds run)

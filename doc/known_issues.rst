@@ -50,12 +50,6 @@ Top-level tests
   ECC, gets its words overwritten (with 0) where the microcode document says
   they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
   with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
-* ``top_swap_back_to_back_track`` fails: with tracking enabled, the test
-  expects no window request and the DRAM out of MPR mode right after each
-  job, but the tracking pass that was pending during the job is now taken at
-  the idle wait that follows it, so its window is open when the test looks.
-  The test's expectation predates the rule that a request waits for a queued
-  release.
 * At the reset values of ``TRACK_INTERVAL`` (40,000) and
   ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
   40,000 cycles. ``top_track_drift`` programs an interval of 10,000 and says

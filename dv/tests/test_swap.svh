@@ -51,6 +51,11 @@ task automatic install_patch(phex_t image, string what);
   wait_swap(what, image[0], status[8]);
 endtask
 
+// Set where tracking runs beside the jobs. A tick that comes during a job stays
+// pending and is taken at the next idle wait, so a tracking window may follow the
+// job's own, and its request waits for the job's release.
+bit tracking_follows = 1'b0;
+
 // Job end after an expected error path. Error causes outside allowed fail, and
 // only the job causes and the allowed ones are cleared.
 task automatic finish_job(int unsigned job, int unsigned state, int unsigned why, logic [31:0] allowed,
@@ -59,6 +64,16 @@ task automatic finish_job(int unsigned job, int unsigned state, int unsigned why
   longint start = cycles;
   u_apb.read(RegStatus, status);
   while (status[StatusWinHeld] && cycles - start < 20000) u_apb.read(RegStatus, status);
+  if (tracking_follows) begin
+    int unsigned tracking_windows = u_mc.windows[1];
+    longint quiet = cycles;
+    while (cycles - quiet < 64 && cycles - start < 20000) begin
+      if (phymstr_req === 1'b1 && phymstr_type != 2'd0) break;
+      if (phymstr_req === 1'b1 || status[StatusWinHeld]) quiet = cycles;
+      u_apb.read(RegStatus, status);
+    end
+    if (u_mc.windows[1] != tracking_windows) $display("[tb] %s: a tracking window followed the job", what);
+  end
   u_apb.read(RegIrqStatus, causes);
   $display("[tb] %s: STATUS 0x%08h IRQ_STATUS 0x%03h", what, status, causes);
   if (status[15:0] != 16'((why << 12) | (state << 8) | job)) begin
@@ -160,6 +175,7 @@ task automatic test_swap_back_to_back();
   int unsigned overlay_pcs;
   bringup(1'b1);
   if ($test$plusargs("TRACK")) begin
+    tracking_follows = 1'b1;
     u_mc.ack_delay[1] = 4;
     u_mc.grant_bound[1] = 1000;
     u_apb.write(RegTrackGrantBound, 1000);
