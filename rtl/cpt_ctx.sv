@@ -1,8 +1,9 @@
 // Context guard: live and committed PHY settings, and the result write buffer.
 // The live copy drives the PHY and takes vector writes from the sequencer or the
-// edge unit. An armed checkpoint copies live to committed, and an error or the
-// block reset isolation copies committed back to live in one cycle. Both copies
-// sit on the PHY reset, so a block reset leaves the committed settings at the PHY.
+// edge unit inside a granted window that no queued release has frozen. An armed
+// checkpoint copies live to committed, and an error or the block reset isolation
+// copies committed back to live in one cycle. Both copies sit on the PHY reset,
+// so a block reset leaves the committed settings at the PHY.
 
 `include "cpt_assert.svh"
 
@@ -21,7 +22,9 @@ module cpt_ctx
     input  phy_wr_t seq_wr_i,
     input  phy_wr_t edge_wr_i,
     output logic    wr_ready_o,
+    output logic    edge_wr_ready_o,
     input  logic    set_ok_i,
+    input  logic    set_frozen_i,
     input  logic    bursts_busy_i,
 
     // Commit and restore
@@ -93,6 +96,7 @@ module cpt_ctx
 
   phy_wr_t    wr;
   logic       wr_take;
+  logic       wr_open;
   logic       wr_apply;
   logic       restore;
   logic       commit;
@@ -110,10 +114,15 @@ module cpt_ctx
 
   // Write port
 
+  // The sequencer's write in a frozen window is taken and refused, because
+  // holding it could stall the microcode ahead of the checkpoint that the
+  // release waits for. The edge unit's write waits for the window to end.
   assign wr = seq_wr_i.valid ? seq_wr_i : edge_wr_i;
   assign wr_ready_o = !bursts_busy_i && !blk_iso_i;
-  assign wr_take = wr.valid && wr_ready_o;
-  assign wr_apply = wr_take && set_ok_i;
+  assign edge_wr_ready_o = wr_ready_o && !set_frozen_i;
+  assign wr_take = wr.valid && (seq_wr_i.valid ? wr_ready_o : edge_wr_ready_o);
+  assign wr_open = set_ok_i && !set_frozen_i;
+  assign wr_apply = wr_take && wr_open;
   assign wr_value = code_vec_t'(wr.value);
   assign wr_mask = code_mask_t'(wr.mask) & ActiveMask;
 
@@ -153,7 +162,7 @@ module cpt_ctx
       committed_q <= committed_d;
       dirty_q <= |((live_d ^ committed_d) & ActiveBits);
       set_change_q <= |((live_d ^ live_q) & ActiveBits);
-      win_err_q <= wr_take && !set_ok_i && !restore;
+      win_err_q <= wr_take && !wr_open && !restore;
     end
   end
 
@@ -269,7 +278,7 @@ module cpt_ctx
   logic edge_wait;
 
   assign seq_wait  = seq_wr_i.valid && !wr_ready_o && !err_i.valid;
-  assign edge_wait = edge_wr_i.valid && !wr_ready_o && !err_i.valid;
+  assign edge_wait = edge_wr_i.valid && !edge_wr_ready_o && !err_i.valid;
 
   `CPT_ASSERT(WritersExclusive, !(seq_wr_i.valid && edge_wr_i.valid))
   `CPT_ASSERT(SeqWrHeld, seq_wait |=> seq_wr_i.valid && $stable(seq_wr_i))
@@ -283,11 +292,17 @@ module cpt_ctx
   `CPT_ASSERT(CommittedHeldOnError, err_i.valid |=> $stable(committed_q), clk_i, phy_rst_ni)
   `CPT_ASSERT(InactiveCodesZero, ((live_q | committed_q) & ~ActiveBits) == '0, clk_i, phy_rst_ni)
   `CPT_ASSERT(DirtyExact, dirty_q == (live_q != committed_q), clk_i, phy_rst_ni)
+  `CPT_ASSERT(LiveHeldOutsideWindow, $changed(live_q) |-> set_ok_i && $past(set_ok_i), clk_i,
+              phy_rst_ni)
+  `CPT_ASSERT(LiveHeldWhileFrozen, set_frozen_i && !restore |=> $stable(live_q), clk_i, phy_rst_ni)
+  `CPT_ASSERT(EdgeHeldWhileFrozen, set_frozen_i |-> !edge_wr_ready_o)
   `CPT_ASSERT_KNOWN(LiveKnown, live_q, clk_i, phy_rst_ni)
   `CPT_ASSERT_KNOWN(WrReadyKnown, wr_ready_o, clk_i, phy_rst_ni)
   `CPT_COVER(CommitArmed, commit)
   `CPT_COVER(CheckpointUnarmed, chkpt_i && !arm_q && !commit_arm_i)
   `CPT_COVER(ErrorRestoresChange, err_i.valid && dirty_q)
   `CPT_COVER(WriteRefused, wr_take && !set_ok_i)
+  `CPT_COVER(WriteRefusedFrozen, wr_take && set_ok_i && set_frozen_i)
+  `CPT_COVER(EdgeWriteHeldFrozen, edge_wr_i.valid && wr_ready_o && set_frozen_i)
 
 endmodule

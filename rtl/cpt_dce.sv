@@ -3,7 +3,9 @@
 // four-entry queue, and the issue stage turns them into DDR4 commands under the
 // timing counters, the bank state and the refresh schedule. The window unit runs
 // the DFI handshakes, and while the block owns the bus the PHY-side command port
-// carries the engine's registered commands instead of the controller's.
+// carries the engine's registered commands instead of the controller's. The
+// settings freeze from the push of a release until the window ends, so the
+// release gate's SETTLE count always covers the last code change.
 
 `include "cpt_assert.svh"
 
@@ -47,6 +49,7 @@ module cpt_dce
     input  err_t err_i,
 
     output logic             set_ok_o,
+    output logic             set_frozen_o,
     output win_kind_e        win_kind_o,
     output logic             win_idle_o,
     output logic             ref_owed_evt_o,
@@ -81,6 +84,9 @@ module cpt_dce
   dce_req_t                  head;
   logic                      release_queued_q;
   logic                      release_coming_q;
+  logic                      release_push;
+  logic                      release_pop;
+  logic                      frozen_q;
   logic                      win_err_q;
 
   // Issue, banks, timing, refresh
@@ -160,6 +166,8 @@ module cpt_dce
   // A DRAM command needs a PHY-master window that no queued release will end
   assign drop = is_dram_op(req.op) && !(own && !release_queued_q);
   assign push = accept && !drop;
+  assign release_push = push && (req.op == DceRelease);
+  assign release_pop = pop && (head.op == DceRelease);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -184,6 +192,30 @@ module cpt_dce
   end
 
   assign win_err_o = win_err_q;
+
+  // Settings freeze
+  //
+  // A setting write that lands after the release is queued would reach the
+  // controller without its SETTLE, because the release may go out in the same
+  // cycle. From the push cycle on the guard refuses the sequencer's writes (a
+  // WINDOW error) and holds the edge unit's, until the release pops. An error
+  // drops the release and ends the freeze; its restore loads the settle timer
+  // like any code change, and the recovery queues a new release.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frozen_q <= 1'b0;
+    end else begin
+      if (err_i.valid) begin
+        frozen_q <= 1'b0;
+      end else if (release_push) begin
+        frozen_q <= 1'b1;
+      end else if (release_pop) begin
+        frozen_q <= 1'b0;
+      end
+    end
+  end
+
+  assign set_frozen_o = frozen_q || release_push;
 
   cpt_dce_queue u_queue (
       .clk_i  (clk_i),
@@ -306,6 +338,29 @@ module cpt_dce
   `CPT_ASSERT(MuxFollowsOwnership, !own |-> (phy_cmd_o == mc_cmd_i))
   `CPT_ASSERT(EngineOnlyOwned, eng_cmd_valid |-> own)
   `CPT_ASSERT(NoPushWhenFull, push |-> !full)
+  `CPT_ASSERT(FrozenUntilRelease, release_queued_q |-> set_frozen_o)
+  `CPT_ASSERT(ReleaseAtHeadOnly, release_win |-> release_pop && frozen_q)
+  `CPT_ASSERT(NoChangeAtRelease, release_win |=> !set_change_i)
+  `CPT_ASSERT(NoChangeOutsideWindow, set_change_i |-> granted && $past(granted))
+
+`ifndef SYNTHESIS
+  // The controller sees SETTLE cycles of stable codes before the request
+  // falls. The age counts the cycles since the last change, that one included.
+  logic [3:0] settle_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_age_q <= '1;
+    end else if (set_change_i) begin
+      settle_age_q <= 4'd1;
+    end else if (settle_age_q != '1) begin
+      settle_age_q <= settle_age_q + 1'b1;
+    end
+  end
+
+  `CPT_ASSERT(ReleaseSettled,
+              release_win |-> !set_change_i && (5'(settle_age_q) + 5'd1 >= 5'(cfg_i.settle)))
+`endif
   `CPT_ASSERT_KNOWN(OutputsKnown, {set_ok_o, win_idle_o, win_err_o, dfi_err_o, ref_err_o})
 
 endmodule

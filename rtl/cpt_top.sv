@@ -101,6 +101,7 @@ module cpt_top
   phy_wr_t                                   seq_phy_wr;
   phy_wr_t                                   edge_phy_wr;
   logic                                      phy_wr_ready;
+  logic                                      edge_phy_wr_ready;
   logic                                      commit_arm;
   phy_set_t                                  live;
   logic                                      live_dirty;
@@ -127,6 +128,7 @@ module cpt_top
   win_req_t                                  win_req;
   win_done_t                                 win_done;
   logic                                      set_ok;
+  logic                                      set_frozen;
   win_kind_e                                 win_kind;
   logic                                      win_idle;
   logic                                      ref_owed_evt;
@@ -287,37 +289,39 @@ module cpt_top
   cpt_ctx #(
       .NumLanes(NumLanes)
   ) u_ctx (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .phy_rst_ni   (phy_rst_n),
-      .blk_iso_i    (blk_iso),
-      .seq_wr_i     (seq_phy_wr),
-      .edge_wr_i    (edge_phy_wr),
-      .wr_ready_o   (phy_wr_ready),
-      .set_ok_i     (set_ok),
-      .bursts_busy_i(bursts_busy || issue_pending),
-      .chkpt_i      (chkpt),
-      .commit_arm_i (commit_arm),
-      .err_i        (err),
-      .live_o       (live),
-      .dirty_o      (live_dirty),
-      .set_change_o (set_change),
-      .win_err_o    (ctx_win_err),
-      .ureg_req_i   (ureg_req),
-      .ureg_rsp_o   (ureg_rsp_ctx),
-      .wb_wr_i      (wb_wr),
-      .wb_wr_ready_o(wb_wr_ready),
-      .wb_rd_i      (wb_rd),
-      .wb_rd_rsp_o  (wb_rd_rsp),
-      .wb_empty_o   (wb_empty),
-      .stat_wr_o    (stat_wr),
-      .res_req_i    (res_req),
-      .res_rsp_o    (res_rsp),
-      .ram_en_o     (res_ram_en),
-      .ram_we_o     (res_ram_we),
-      .ram_addr_o   (res_ram_addr),
-      .ram_wdata_o  (res_ram_wdata),
-      .ram_rdata_i  (res_ram_rdata)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .phy_rst_ni     (phy_rst_n),
+      .blk_iso_i      (blk_iso),
+      .seq_wr_i       (seq_phy_wr),
+      .edge_wr_i      (edge_phy_wr),
+      .wr_ready_o     (phy_wr_ready),
+      .edge_wr_ready_o(edge_phy_wr_ready),
+      .set_ok_i       (set_ok),
+      .set_frozen_i   (set_frozen),
+      .bursts_busy_i  (bursts_busy || issue_pending),
+      .chkpt_i        (chkpt),
+      .commit_arm_i   (commit_arm),
+      .err_i          (err),
+      .live_o         (live),
+      .dirty_o        (live_dirty),
+      .set_change_o   (set_change),
+      .win_err_o      (ctx_win_err),
+      .ureg_req_i     (ureg_req),
+      .ureg_rsp_o     (ureg_rsp_ctx),
+      .wb_wr_i        (wb_wr),
+      .wb_wr_ready_o  (wb_wr_ready),
+      .wb_rd_i        (wb_rd),
+      .wb_rd_rsp_o    (wb_rd_rsp),
+      .wb_empty_o     (wb_empty),
+      .stat_wr_o      (stat_wr),
+      .res_req_i      (res_req),
+      .res_rsp_o      (res_rsp),
+      .ram_en_o       (res_ram_en),
+      .ram_we_o       (res_ram_we),
+      .ram_addr_o     (res_ram_addr),
+      .ram_wdata_o    (res_ram_wdata),
+      .ram_rdata_i    (res_ram_rdata)
   );
 
   cpt_ram_1p #(
@@ -439,6 +443,7 @@ module cpt_top
       .issue_pending_o        (issue_pending),
       .err_i                  (err),
       .set_ok_o               (set_ok),
+      .set_frozen_o           (set_frozen),
       .win_kind_o             (win_kind),
       .win_idle_o             (win_idle),
       .ref_owed_evt_o         (ref_owed_evt),
@@ -508,7 +513,7 @@ module cpt_top
       .dce_ready_i   (edge_dce_ready),
       .owner_o       (edge_owner),
       .phy_wr_o      (edge_phy_wr),
-      .phy_wr_ready_i(phy_wr_ready),
+      .phy_wr_ready_i(edge_phy_wr_ready),
       .live_i        (live),
       .err_i         (err),
       .done_o        (edge_done),

@@ -57,10 +57,12 @@ module tb_cpt_dce;
   logic                      wr_data_req;
   logic                      wl_pulse;
   logic                      set_change;
+  logic                      code_change;
   logic                      dirty;
   logic                      bursts_busy;
   err_t                      err;
   logic                      set_ok;
+  logic                      set_frozen;
   win_kind_e                 win_kind;
   logic                      win_idle;
   logic                      ref_owed_evt;
@@ -98,11 +100,12 @@ module tb_cpt_dce;
       .desc_o                 (desc),
       .wr_data_req_o          (wr_data_req),
       .wl_pulse_o             (wl_pulse),
-      .set_change_i           (set_change),
+      .set_change_i           (code_change),
       .dirty_i                (dirty),
       .bursts_busy_i          (bursts_busy),
       .err_i                  (err),
       .set_ok_o               (set_ok),
+      .set_frozen_o           (set_frozen),
       .win_kind_o             (win_kind),
       .win_idle_o             (win_idle),
       .ref_owed_evt_o         (ref_owed_evt),
@@ -121,6 +124,26 @@ module tb_cpt_dce;
     errors++;
     $error("cycle %0d: %s", cyc, msg);
   endtask
+
+  // ---------------------------------------------------------------------------
+  // Context guard model
+  // ---------------------------------------------------------------------------
+
+  // A setting write offered in a cycle lands when the window is open and not
+  // frozen, and its code change shows one cycle later. A refused write is the
+  // guard's WINDOW error and changes nothing.
+  bit  model_wr = 1'b0;
+  bit  model_landed_q = 1'b0;
+  int  n_wr_landed = 0;
+  int  n_wr_refused = 0;
+
+  assign code_change = set_change || model_landed_q;
+
+  always @(posedge clk) begin
+    if (rst_n && model_wr && set_ok && !set_frozen) n_wr_landed++;
+    if (rst_n && model_wr && !(set_ok && !set_frozen)) n_wr_refused++;
+    model_landed_q <= rst_n && model_wr && set_ok && !set_frozen;
+  end
 
   // ---------------------------------------------------------------------------
   // Controller stub
@@ -323,6 +346,8 @@ module tb_cpt_dce;
   longint    req_fall_cyc = 0;
   win_kind_e last_skip_kind = WinNone;
   bit        prev_req = 1'b0;
+  bit        prev_granted = 1'b0;
+  bit        prev_frozen = 1'b0;
   bit        last_granted = 1'b0;
   longint    last_err_cyc = 0;
 
@@ -525,7 +550,7 @@ module tb_cpt_dce;
       if (wl_pulse && !(desc.valid && desc.kind == DescLevel)) fail("pulse without descriptor");
       if (own_now && (wr_now != wr_req_prev)) fail("wr_data_req does not lead the WR by one cycle");
       wr_req_prev = wr_data_req;
-      if (set_change) last_set = cyc;
+      if (code_change) last_set = cyc;
 
       // Events
       if (dfi_err) n_dfi_err++;
@@ -549,7 +574,12 @@ module tb_cpt_dce;
       if (prev_req && !phymstr_req && !phyupd_req) begin
         req_fall_cyc = cyc;
         if (cap_due.size() != 0) fail("window released with a burst outstanding");
+        if (prev_granted) need("stable codes before the request falls (SETTLE)", last_set, cfg.settle);
       end
+      if (!set_ok && code_change) fail("code change outside a granted window");
+      if (prev_frozen && !set_frozen && set_ok) fail("settings thawed inside the window");
+      prev_granted = set_ok;
+      prev_frozen  = set_frozen;
       if (err.valid) last_err_cyc = cyc;
 
       // Request rules seen from outside
@@ -1063,6 +1093,69 @@ module tb_cpt_dce;
     end
   endtask
 
+  // Setting writes from two cycles before to two after the release's push.
+  // Earlier writes land and the release waits SETTLE after them; a write in
+  // the push cycle or later is refused, and the release still goes out within
+  // its bound.
+  task automatic test_release_write_race();
+    longint push_cyc;
+    int landed;
+    int refused;
+    int settle;
+    start_test("setting write around the release");
+    for (int unsigned s_index = 0; s_index < 3; s_index++) begin
+      settle = (s_index == 0) ? 1 : (s_index == 1) ? 4 : 8;
+      for (int offset = -2; offset <= 2; offset++) begin
+        @(negedge clk);
+        cfg.settle = 4'(settle);
+        open_training();
+        wait_idle();
+        tick(20);
+        landed  = n_wr_landed;
+        refused = n_wr_refused;
+        for (int i = -2; i <= 2; i++) begin
+          @(negedge clk);
+          model_wr = (i == offset);
+          seq_req = '{valid: (i == 0), op: DceRelease, mr: '0, bank: '0, arg: '0};
+          if (i == 0) begin
+            if (!seq_ready) fail("release not taken at once");
+            push_cyc = cyc;
+          end
+          if ((i > 0) && !set_frozen && phymstr_req) fail("settings not frozen after the release");
+        end
+        @(negedge clk);
+        model_wr = 1'b0;
+        seq_req.valid = 1'b0;
+        wait_release(40);
+        if (req_fall_cyc - push_cyc > longint'(settle) + 12) begin
+          fail($sformatf("release took %0d cycles (write at %0d, SETTLE %0d)",
+                         req_fall_cyc - push_cyc, offset, settle));
+        end
+        if (offset < 0) begin
+          if (n_wr_landed != landed + 1) fail($sformatf("write at %0d did not land", offset));
+          if (req_fall_cyc - last_set < longint'(settle)) fail("release inside SETTLE");
+        end else if (n_wr_refused != refused + 1) begin
+          fail($sformatf("write at %0d not refused", offset));
+        end
+        if (set_frozen) fail("settings still frozen after the window");
+      end
+    end
+
+    // The restore after an error counts as a code change
+    open_training();
+    wait_idle();
+    tick(20);
+    pulse_err(ErrWindow);
+    set_change = 1'b1;
+    seq_req = '{valid: 1'b1, op: DceRelease, mr: '0, bank: '0, arg: '0};
+    @(negedge clk);
+    set_change = 1'b0;
+    seq_req.valid = 1'b0;
+    wait_release(40);
+    if (req_fall_cyc - last_set < longint'(cfg.settle)) fail("release inside SETTLE of a restore");
+    cfg.settle = 4'd4;
+  endtask
+
   // Release with the hold still set: the hold is cleared and the debt paid
   task automatic test_release_in_hold();
     start_test("release with the hold set");
@@ -1395,6 +1488,7 @@ module tb_cpt_dce;
     test_release_order();
     test_release_in_hold();
     test_release_after_mrs();
+    test_release_write_race();
     test_error_drop();
     test_bound();
     test_withdraw();
