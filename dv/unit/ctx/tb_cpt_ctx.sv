@@ -41,6 +41,7 @@ module tb_cpt_ctx;
   wb_rd_t    wb_rd_tb;
   sub_req_t  res_req_tb;
   logic      set_ok;
+  logic      set_frozen;
   logic      bursts_busy;
 
   phy_wr_t   seq_wr;
@@ -64,6 +65,7 @@ module tb_cpt_ctx;
   assign res_req = rst_n ? res_req_tb : '0;
 
   logic             wr_ready;
+  logic             edge_wr_ready;
   phy_set_t         live;
   logic             dirty;
   logic             set_change;
@@ -90,7 +92,9 @@ module tb_cpt_ctx;
     .seq_wr_i      (seq_wr),
     .edge_wr_i     (edge_wr),
     .wr_ready_o    (wr_ready),
+    .edge_wr_ready_o(edge_wr_ready),
     .set_ok_i      (set_ok),
+    .set_frozen_i  (set_frozen),
     .bursts_busy_i (bursts_busy),
     .chkpt_i       (chkpt),
     .commit_arm_i  (arm),
@@ -138,6 +142,8 @@ module tb_cpt_ctx;
   bit          force_chkpt = 1'b0;
   bit          agents_on = 1'b0;
   bit          force_err = 1'b0;
+  bit          engine_manual = 1'b0;
+  bit          freeze_arm = 1'b0;
   int unsigned err_permille = 5;
   int unsigned chkpt_percent = 6;
   int unsigned addr_pool = 12;
@@ -145,6 +151,9 @@ module tb_cpt_ctx;
   // Event counts, checked at the end so every case was really exercised
   int unsigned n_set_apply = 0;
   int unsigned n_set_refused = 0;
+  int unsigned n_frozen_refused = 0;
+  int unsigned n_edge_held = 0;
+  int unsigned n_release = 0;
   int unsigned n_commit = 0;
   int unsigned n_chkpt_unarmed_dirty = 0;
   int unsigned n_restore_change = 0;
@@ -293,27 +302,32 @@ module tb_cpt_ctx;
       if (set_change !== change_m) fail("set_change pulse wrong");
       if (win_err !== win_err_m) fail("win_err pulse wrong");
       if (wr_ready !== (!bursts_busy && !blk_iso)) fail("settings ready wrong");
+      if (edge_wr_ready !== (!bursts_busy && !blk_iso && !set_frozen)) begin
+        fail("edge settings ready wrong");
+      end
       if (seq_wr.valid && edge_wr.valid) fail("testbench drove both setting writers");
 
       wr = seq_wr.valid ? seq_wr : edge_wr;
-      take = wr.valid && !bursts_busy && !blk_iso;
+      take = wr.valid && !bursts_busy && !blk_iso && (seq_wr.valid || !set_frozen);
       restore = blk_iso || err.valid;
       commit = !restore && chkpt && (arm_m || arm);
       live_next = live_m;
       if (restore) begin
         live_next = committed_m;
-      end else if (take && set_ok) begin
+      end else if (take && set_ok && !set_frozen) begin
         live_next = merge(live_m, wr);
         n_set_apply++;
       end
       committed_next = commit ? live_next : committed_m;
       if (take && !set_ok && !restore) n_set_refused++;
+      if (take && set_ok && set_frozen && !restore) n_frozen_refused++;
+      if (edge_wr.valid && !bursts_busy && !blk_iso && set_frozen) n_edge_held++;
       if (commit) n_commit++;
       if (chkpt && !commit && !restore && live_m != committed_m) n_chkpt_unarmed_dirty++;
       if (restore && live_m != committed_m) n_restore_change++;
       if (chkpt && err.valid) n_err_chkpt++;
       change_m = live_next != live_m;
-      win_err_m = take && !set_ok && !restore;
+      win_err_m = take && !(set_ok && !set_frozen) && !restore;
       live_m = live_next;
       committed_m = committed_next;
       if (!rst_n || blk_iso || err.valid || chkpt) begin
@@ -484,7 +498,7 @@ module tb_cpt_ctx;
   seq_op_e first_op = OpWbRead;
 
   // Hold a request until its handshake, an error or the block reset ends it
-  task automatic hold_until(seq_op_e op, string what);
+  task automatic hold_until(seq_op_e op, string what, bit edge_writer = 1'b0);
     int unsigned waited;
     logic done;
     waited = 0;
@@ -493,7 +507,7 @@ module tb_cpt_ctx;
       case (op)
         OpWbWrite: done = wb_wr_ready;
         OpWbRead: done = wb_rd_rsp.valid;
-        default: done = wr_ready;
+        default: done = edge_writer ? edge_wr_ready : wr_ready;
       endcase
       if (done || err.valid || !rst_n) break;
       waited++;
@@ -566,7 +580,7 @@ module tb_cpt_ctx;
             hold_until(OpSetWrite, "sequencer setting write");
           end else begin
             edge_wr_tb = random_setting_write();
-            hold_until(OpSetWrite, "edge setting write");
+            hold_until(OpSetWrite, "edge setting write", 1'b1);
           end
           #1;
           seq_wr_tb = '0;
@@ -586,22 +600,50 @@ module tb_cpt_ctx;
     forever begin
       @(posedge clk);
       #1;
-      chkpt_tb = force_chkpt || (traffic_on && $urandom_range(0, 99) < chkpt_percent);
-      arm_tb = traffic_on && $urandom_range(0, 99) < 4;
+      chkpt_tb = force_chkpt || freeze_arm || (traffic_on && $urandom_range(0, 99) < chkpt_percent);
+      arm_tb = freeze_arm || (traffic_on && $urandom_range(0, 99) < 4);
+      freeze_arm = 1'b0;
       err_tb.valid = force_err || (traffic_on && $urandom_range(0, 999) < err_permille);
       err_tb.cls = err_class_e'($urandom_range(1, 12));
     end
   end
 
-  // Window interlock and set_ok from the command engine
+  // Windows, releases and the capture interlock as the command engine drives
+  // them. A window is granted at random and frozen by a release at random,
+  // with an arm as SETC gives it. The release ends the window only with live
+  // equal to committed and no error in its cycle, and an error ends the
+  // freeze. The engine is in reset with the block.
   initial begin : engine_agent
+    bit release_now;
+    bit err_seen;
     set_ok = 1'b1;
+    set_frozen = 1'b0;
     bursts_busy = 1'b0;
     forever begin
       @(posedge clk);
+      release_now = set_ok && set_frozen && !dirty && !err.valid && rst_n;
+      err_seen = err.valid;
       #1;
-      set_ok = $urandom_range(0, 19) != 0;
+      if (engine_manual) begin
+        bursts_busy = 1'b0;
+        continue;
+      end
       if ($urandom_range(0, 15) == 0) bursts_busy = !bursts_busy;
+      if (!rst_n) begin
+        set_ok = 1'b0;
+        set_frozen = 1'b0;
+      end else if (err_seen && set_frozen) begin
+        set_frozen = 1'b0;
+      end else if (release_now && $urandom_range(0, 3) == 0) begin
+        set_ok = 1'b0;
+        set_frozen = 1'b0;
+        n_release++;
+      end else if (!set_ok) begin
+        set_ok = $urandom_range(0, 7) == 0;
+      end else if (!set_frozen && $urandom_range(0, 29) == 0) begin
+        set_frozen = 1'b1;
+        freeze_arm = 1'b1;
+      end
     end
   end
 
@@ -785,6 +827,84 @@ module tb_cpt_ctx;
     end
   endtask
 
+  // Setting writes of the sequencer and of the edge unit in each cycle from
+  // two before to two after the release's push. Earlier writes land; a
+  // sequencer write with or after the push is refused with win_err, and an
+  // edge write waits until the window has ended and is then refused.
+  task automatic release_write_race();
+    phy_wr_t  wr;
+    phy_set_t start_set;
+    phy_set_t expected;
+    bit       edge_writer;
+    bit       err_seen;
+    traffic_on = 1'b0;
+    run(OpWatchdog + 20);
+    engine_manual = 1'b1;
+    freeze_arm = 1'b1;
+    run(4);
+    for (int unsigned writer = 0; writer < 2; writer++) begin
+      edge_writer = (writer == 1);
+      for (int offset = -2; offset <= 2; offset++) begin
+        @(posedge clk);
+        #1;
+        set_ok = 1'b1;
+        set_frozen = 1'b0;
+        run(4);
+        #1;
+        if (dirty) fail("dirty before the release case");
+        start_set = live;
+        wr = random_setting_write();
+        expected = (offset < 0) ? merge(start_set, wr) : start_set;
+        err_seen = 1'b0;
+        for (int i = -2; i <= 2; i++) begin
+          @(posedge clk);
+          if (win_err) err_seen = 1'b1;
+          #1;
+          set_frozen = (i >= 0);
+          if (i == offset) begin
+            if (edge_writer) edge_wr_tb = wr;
+            else seq_wr_tb = wr;
+          end else if (!(edge_writer && edge_wr_tb.valid && !edge_wr_ready)) begin
+            seq_wr_tb  = '0;
+            edge_wr_tb = '0;
+          end
+          if ((i == 1) && (offset < 0)) freeze_arm = 1'b1;
+          if (i == 2) force_chkpt = 1'b1;
+        end
+        @(posedge clk);
+        if (win_err) err_seen = 1'b1;
+        #1;
+        force_chkpt = 1'b0;
+        seq_wr_tb = '0;
+        if (offset >= 0 && edge_writer && !edge_wr_tb.valid) fail("edge write not held");
+        repeat (3) begin
+          @(posedge clk);
+          if (win_err) err_seen = 1'b1;
+        end
+        #1;
+        if (live !== expected) begin
+          fail($sformatf("%s write at %0d: live settings wrong before the release",
+                         edge_writer ? "edge" : "sequencer", offset));
+        end
+        if (offset >= 0 && !edge_writer && !err_seen) fail("frozen sequencer write not refused");
+        if (offset >= 0 && edge_writer && err_seen) fail("held edge write raised win_err");
+        if (dirty) fail("dirty at the release");
+
+        // Release: a held edge write is taken once the window has ended
+        set_ok = 1'b0;
+        set_frozen = 1'b0;
+        @(posedge clk);
+        #1;
+        edge_wr_tb = '0;
+        run(2);
+        #1;
+        if (live !== expected) fail("live settings changed at the release");
+      end
+    end
+    engine_manual = 1'b0;
+    traffic_on = 1'b1;
+  endtask
+
   task automatic expect_seen(int unsigned count, string what);
     if (count == 0) fail({"never exercised: ", what});
   endtask
@@ -833,11 +953,17 @@ module tb_cpt_ctx;
     phase("full ring reads");
     full_ring_reads();
     run(200);
+    phase("setting writes around a release");
+    release_write_race();
+    run(200);
     phase("final drain");
     drain_all();
 
     expect_seen(n_set_apply, "setting write applied");
     expect_seen(n_set_refused, "setting write refused");
+    expect_seen(n_frozen_refused, "setting write refused in a frozen window");
+    expect_seen(n_edge_held, "edge setting write held in a frozen window");
+    expect_seen(n_release, "window released");
     expect_seen(n_commit, "armed commit");
     expect_seen(n_chkpt_unarmed_dirty, "unarmed checkpoint with trial settings");
     expect_seen(n_restore_change, "restore that changes live");
@@ -858,6 +984,8 @@ module tb_cpt_ctx;
     $display("counts: apply %0d refused %0d commit %0d unarmed %0d restore %0d err+chkpt %0d",
              n_set_apply, n_set_refused, n_commit, n_chkpt_unarmed_dirty, n_restore_change,
              n_err_chkpt);
+    $display("counts: frozen refused %0d edge held %0d releases %0d", n_frozen_refused,
+             n_edge_held, n_release);
     $display(
       "counts: ram drain %0d stat drain %0d dropped %0d hit %0d uncommitted hit %0d ram %0d",
       n_ram_drain, n_stat_drain, n_drop_entries, n_rd_buf_hit, n_rd_uncommitted_hit, n_rd_ram);
