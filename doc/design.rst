@@ -194,8 +194,8 @@ and the shortest block hands its block end over two cycles later. A CALL or
 RET changes Sreg at the end of its execute cycle, and the next word is handed
 over no earlier than two cycles after that, because the transfer flushes
 fetch and decode. A swap happens while the idle WAITE waits, after its tag
-was checked. The compare takes the word and Sreg from flops and feeds only
-the error register, so it stays off the sequencer's next-PC path.
+was checked. The compare feeds only the error register, beside the body
+count, so it stays off the sequencer's next-PC path.
 
 An idle WAITE (bit 25 set) is legal only at a PC from ``ProtLo`` to
 ``ProtHi``, the module's parameters, which default to the values of
