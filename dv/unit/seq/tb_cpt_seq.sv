@@ -1055,6 +1055,11 @@ module tb_cpt_seq;
 
   int errors;
   int taken_age;
+
+  // Tag view of the word handed to the checker
+  insn_end_t word_end;
+  assign word_end = insn_end_t'(cfc_word.word);
+
   int waitt_begin;
   int waitt_len;
 
@@ -1142,11 +1147,9 @@ module tb_cpt_seq;
       end
 
       // Every hand-built block end carries the tag its program was given
-      if (cfc_word.valid && (^cfc_word.word == 1'b0) &&
-          is_tagged(opcode_e'(cfc_word.word[30:26])) &&
-          (insn_end_t'(cfc_word.word).tag != end_tag())) begin
-        tb_error($sformatf("block end at %03h with tag %02h", cfc_word.pc,
-                           insn_end_t'(cfc_word.word).tag));
+      if (cfc_word.valid && (^cfc_word.word == 1'b0) && is_tagged(word_end.opcode) &&
+          (word_end.tag != end_tag())) begin
+        tb_error($sformatf("block end at %03h with tag %02h", cfc_word.pc, word_end.tag));
       end
 
       // Only a WAITE without the idle bit has a bounded wait
