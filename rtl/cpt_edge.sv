@@ -58,6 +58,8 @@ module cpt_edge
   logic              [MrValueW-1:0]       mpr_entry_q;
   logic              [MrValueW-1:0]       mpr_exit_q;
   logic              [MaxLanes-1:0]       lanes;
+  logic              [MaxLanes-1:0]       sweep_lanes;
+  logic              [MaxLanes-1:0]       track_lanes;
 
   // Tracking probe offsets
   code_t             [ MaxBits-1:0]       bit_offset_q;
@@ -340,6 +342,8 @@ module cpt_edge
       .paused_o      (paused),
       .pause_asked_o (pause_asked),
       .mode_o        (mode),
+      .sweep_lanes_o (sweep_lanes),
+      .track_lanes_o (track_lanes),
       .clear_o       (clear),
       .point_o       (point),
       .tap_o         (tap),
@@ -366,7 +370,7 @@ module cpt_edge
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .mode_i       (mode),
-      .lanes_i      (lanes),
+      .lanes_i      (sweep_lanes),
       .start_tap_i  (start_tap_q),
       .end_tap_i    (end_tap_q),
       .clear_i      (clear),
@@ -393,7 +397,7 @@ module cpt_edge
   ) u_track (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .lanes_i      (lanes),
+      .lanes_i      (track_lanes),
       .dq_offset_i  (bit_offset_q),
       .gate_offset_i(lane_offset_q),
       .hysteresis_i (cfg_i.hysteresis),

@@ -6,7 +6,8 @@
 // A sweep can also stop after any point but the last with the same restore
 // and done pulse, and later carry on from the next tap. A tracking pass can
 // also enter and leave MPR mode itself, so that the window holds no MRS of
-// the sequencer.
+// the sequencer. Each pass takes the lane mask at its start and keeps it, so a
+// mask written while a pass runs applies from the next one.
 
 `include "cpt_assert.svh"
 
@@ -54,6 +55,10 @@ module cpt_edge_point
     output logic        paused_o,
     output logic        pause_asked_o,
     output sweep_mode_e mode_o,
+
+    // Lanes taken at the start of the last sweep and tracking pass
+    output logic [MaxLanes-1:0] sweep_lanes_o,
+    output logic [MaxLanes-1:0] track_lanes_o,
 
     // Sweep accumulation
     output logic  clear_o,
@@ -127,8 +132,14 @@ module cpt_edge_point
   logic                       mpr_q;
   logic                       early_write;
 
+  // Lane masks of the running pass, and of the request in the start cycle
+  logic        [MaxLanes-1:0] sweep_lanes_q;
+  logic        [MaxLanes-1:0] track_lanes_q;
+  logic        [MaxLanes-1:0] pass_lanes;
   logic        [ MaxBits-1:0] bit_mask;
   logic        [MaxLanes-1:0] lane_mask;
+  logic        [ MaxBits-1:0] start_bit_mask;
+  logic        [MaxLanes-1:0] start_lane_mask;
   logic                       last_point;
   code_t                      next_tap;
   logic        [         1:0] next_phase;
@@ -141,12 +152,16 @@ module cpt_edge_point
   assign err = err_i.valid;
   assign unused_bits = ^{live_i.rd_vref, err_i.cls};
 
+  assign pass_lanes = tracking_q ? track_lanes_q : sweep_lanes_q;
+
   for (genvar b = 0; b < MaxBits; b++) begin : g_bit_mask
-    assign bit_mask[b] = (b < NumBits) && lanes_i[b/LaneBits];
+    assign bit_mask[b] = (b < NumBits) && pass_lanes[b/LaneBits];
+    assign start_bit_mask[b] = (b < NumBits) && lanes_i[b/LaneBits];
   end
 
   for (genvar l = 0; l < MaxLanes; l++) begin : g_lane_mask
-    assign lane_mask[l] = (l < NumLanes) && lanes_i[l];
+    assign lane_mask[l] = (l < NumLanes) && pass_lanes[l];
+    assign start_lane_mask[l] = (l < NumLanes) && lanes_i[l];
   end
 
   assign last_point = (tap_q >= end_tap_i);
@@ -404,7 +419,11 @@ module cpt_edge_point
             first_q <= 1'b1;
             tap_q <= start_tap_i;
             wr_q <= sweep_write(
-                mode_i, bit_mask, lane_mask, {MaxBits{start_tap_i}}, {MaxLanes{start_tap_i}}
+                mode_i,
+                start_bit_mask,
+                start_lane_mask,
+                {MaxBits{start_tap_i}},
+                {MaxLanes{start_tap_i}}
             );
           end else if (resume) begin
             paused_q <= 1'b0;
@@ -501,6 +520,18 @@ module cpt_edge_point
     end
   end
 
+  // Lane masks. A resumed sweep keeps the mask of its start.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_lanes_q <= '0;
+      track_lanes_q <= '0;
+    end else if ((state_q == StIdle) && track_start_i) begin
+      track_lanes_q <= start_lane_mask;
+    end else if ((state_q == StIdle) && start_i) begin
+      sweep_lanes_q <= start_lane_mask;
+    end
+  end
+
   // Saved codes: the swept class at sweep start, read DQ and gate for tracking
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,6 +558,8 @@ module cpt_edge_point
   assign paused_o = paused_q;
   assign pause_asked_o = pause_q;
   assign mode_o = mode_q;
+  assign sweep_lanes_o = sweep_lanes_q;
+  assign track_lanes_o = track_lanes_q;
 
   assign clear_o = clear_q;
   assign point_o = (state_q == StWait) && result_valid_i && !tracking_q && !err;
@@ -554,6 +587,8 @@ module cpt_edge_point
   `CPT_ASSERT(PausedIdle_A, paused_o |-> (!busy_o && !owner_o))
   `CPT_ASSERT(PauseOnlySweeping_A, pause_asked_o |-> (busy_o && !tracking_q))
   `CPT_ASSERT(PausingSweep_A, pausing_q |-> (state_q == StFinal) && !tracking_q)
+  `CPT_ASSERT(SweepLanesHeld_A, (sweeping || (paused_q && !start_i)) |=> $stable(sweep_lanes_q))
+  `CPT_ASSERT(TrackLanesHeld_A, (busy_o && tracking_q) |=> $stable(track_lanes_q))
   `CPT_ASSERT_KNOWN(OwnerKnown_A, owner_o)
   `CPT_ASSERT_KNOWN(DoneKnown_A, done_o)
   `CPT_ASSERT(MrsOnlyTracking_A,
@@ -569,5 +604,6 @@ module cpt_edge_point
   `CPT_COVER(Resumed_C, resume)
   `CPT_COVER(PauseAtLastPoint_C, pause_req && (state_q == StWait) && result_valid_i && last_point)
   `CPT_COVER(AbortWhilePaused_C, err && paused_q)
+  `CPT_COVER(MaskWrittenMidSweep_C, sweeping && (lanes_i != sweep_lanes_q))
 
 endmodule

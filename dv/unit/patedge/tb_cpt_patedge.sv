@@ -163,6 +163,8 @@ module tb_cpt_patedge;
   bit       wr_ready_rand = 1'b1;
   int unsigned wr_backpressure = 3;
   int unsigned phy_writes = 0;
+  int unsigned dqs0_writes = 0;
+  int unsigned dq0_writes = 0;
   phy_wr_t  last_phy_wr;
 
   assign phy_wr_ready = wr_ready_rand && !pat_busy;
@@ -187,6 +189,8 @@ module tb_cpt_patedge;
       live <= apply_write(live, phy_wr);
       last_phy_wr <= phy_wr;
       phy_writes <= phy_writes + 1;
+      if (phy_wr.mask.wr_dqs[0]) dqs0_writes <= dqs0_writes + 1;
+      if (|phy_wr.mask.rd_dq[LaneBits-1:0]) dq0_writes <= dq0_writes + 1;
     end
     if (rst_n && err.valid) begin
       live <= committed;
@@ -721,17 +725,17 @@ module tb_cpt_patedge;
     check(!res.found && res.at_last && (res.tap == 30), "lane 1 never passes below 30");
   endtask
 
-  // A lane masked over the first point of a sweep and unmasked after it never
-  // saw the start tap, so it must not report a passing start. Masked from the
-  // sweep start on, the lane runs from its reset state, so this case runs first
-  // after reset. Masked just after the sweep start, the lane is cleared, and a
-  // passing start tap in the sweep before must not carry over.
-  task automatic test_lane_unmasked_mid_sweep(bit from_start);
+  // A sweep keeps the lanes enabled at its start. Lane 0 is masked or
+  // unmasked right after the start and again before the second point, and
+  // neither write may change which lanes the sweep writes and records.
+  task automatic test_lane_mask_mid_sweep(bit from_start);
     logic [31:0] data;
+    logic [31:0] prior_word;
     edge_lane_result_t res;
     int unsigned prior;
-    $display("[%0d] lane unmasked after the first point, masked from the start %0d", cycle,
-             from_start);
+    int mask_at_start;
+    int mask_later;
+    $display("[%0d] lane mask written mid-sweep, lane 0 in the sweep %0d", cycle, !from_start);
     lvl_noise = 1'b0;
     for (int l = 1; l < NumLanes; l++) lvl_true[l] = 20;
     if (!from_start) begin
@@ -744,34 +748,80 @@ module tb_cpt_patedge;
     end
 
     lvl_true[0] = 64;
-    sweep_range(0, 40, 4, ((1 << NumLanes) - 1) & ~from_start);
+    mask_at_start = ((1 << NumLanes) - 1) & ~int'(from_start);
+    mask_later = ((1 << NumLanes) - 1) & ~int'(!from_start);
+    sweep_range(0, 40, 4, mask_at_start);
+    ureg_read(SpaceEdge, EdgeIdxLane0, prior_word);
     committed = live;
     phy_writes = 0;
+    dqs0_writes = 0;
     prior = results;
     @(posedge clk);
     edge_start <= 1'b1;
     edge_mode <= SweepLevel;
     @(posedge clk);
     edge_start <= 1'b0;
-    // The sweep clears its lanes in the next cycle, before this write lands
-    ureg_write(SpaceEdge, EdgeIdxLaneMask, ((1 << NumLanes) - 1) & ~1);
-    check(results == prior, "lane 0 masked before the first point");
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, mask_later);
+    check(results == prior, "mask written before the first point");
     while (!result.valid) @(posedge clk);
-    ureg_write(SpaceEdge, EdgeIdxLaneMask, (1 << NumLanes) - 1);
-    check(results == prior + 1, "lane 0 unmasked before the second point");
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, mask_at_start ^ 1);
+    check(results == prior + 1, "mask written before the second point");
     wait_done(400_000);
+    check(phy_writes == 42, $sformatf("41 points and one restore write, saw %0d", phy_writes));
     check(live.wr_dqs == committed.wr_dqs, "leveling restores wr_dqs");
     ureg_read(SpaceEdge, EdgeIdxLane0, data);
     res = edge_lane_result_t'(data);
-    check(!res.found && !res.at_zero && res.at_last && (res.tap == 40),
-          $sformatf("lane 0 unmasked mid-sweep: found %0d at_zero %0d at_last %0d tap %0d",
-                    res.found, res.at_zero, res.at_last, res.tap));
+    if (from_start) begin
+      check(dqs0_writes == 0, $sformatf("lane 0 outside the sweep, %0d writes", dqs0_writes));
+      check(data == prior_word, $sformatf("lane 0 keeps its result word %08h, read %08h", prior_word,
+                                      data));
+    end else begin
+      check(dqs0_writes == 42, $sformatf("lane 0 in every write, %0d writes", dqs0_writes));
+      check(!res.found && !res.at_zero && res.at_last && (res.tap == 40),
+            $sformatf("lane 0 swept to the end: found %0d at_zero %0d at_last %0d tap %0d",
+                      res.found, res.at_zero, res.at_last, res.tap));
+    end
     for (int l = 1; l < NumLanes; l++) begin
       ureg_read(SpaceEdge, EdgeIdxLane0 + 12'(l), data);
       res = edge_lane_result_t'(data);
       check(res.found && !res.at_zero && (res.tap == 20), $sformatf("lane %0d leveling tap %0d",
                                                                       l, res.tap));
     end
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, (1 << NumLanes) - 1);
+  endtask
+
+  // The same rule for an eye sweep: lane 0 joins the mask after the start and
+  // keeps its bit results, and its read delays are never written
+  task automatic test_lane_joins_eye_sweep();
+    logic [31:0] prior_word [LaneBits];
+    logic [31:0] data;
+    int unsigned prior;
+    int mask;
+    $display("[%0d] lane joins a read eye sweep", cycle);
+    mask = ((1 << NumLanes) - 1) & ~1;
+    sweep_range(4, 36, 4, mask);
+    for (int j = 0; j < LaneBits; j++) ureg_read(SpaceEdge, EdgeIdxBit0 + 12'(j), prior_word[j]);
+    committed = live;
+    phy_writes = 0;
+    dq0_writes = 0;
+    prior = results;
+    @(posedge clk);
+    edge_start <= 1'b1;
+    edge_mode <= SweepReadEye;
+    @(posedge clk);
+    edge_start <= 1'b0;
+    ureg_write(SpaceEdge, EdgeIdxLaneMask, (1 << NumLanes) - 1);
+    check(results == prior, "lane 0 unmasked before the first point");
+    wait_done(400_000);
+    check(phy_writes == 34, $sformatf("33 points and one restore write, saw %0d", phy_writes));
+    check(dq0_writes == 0, $sformatf("lane 0 read delays written %0d times", dq0_writes));
+    check(live.rd_dq == committed.rd_dq, "read eye restores rd_dq");
+    for (int j = 0; j < LaneBits; j++) begin
+      ureg_read(SpaceEdge, EdgeIdxBit0 + 12'(j), data);
+      check(data == prior_word[j], $sformatf("bit %0d keeps its result word %08h, read %08h", j,
+                                         prior_word[j], data));
+    end
+    check_bit_results(1'b0, 4, 36, mask);
   endtask
 
   task automatic test_gate();
@@ -1642,16 +1692,17 @@ module tb_cpt_patedge;
     repeat (3) @(posedge clk);
 
     test_registers();
-    test_lane_unmasked_mid_sweep(1'b1);
+    test_lane_mask_mid_sweep(1'b1);
     test_leveling(1'b0);
     lvl_marginal = 1'b1;
     test_leveling(1'b0);
     lvl_marginal = 1'b0;
     test_leveling(1'b1);
     test_leveling_clipped();
-    test_lane_unmasked_mid_sweep(1'b0);
+    test_lane_mask_mid_sweep(1'b0);
     test_gate();
     test_read_eye();
+    test_lane_joins_eye_sweep();
     test_write_eye(PatPrbs15);
     test_write_eye(PatPrbs7);
     // Captures two cycles after their reads, so a descriptor arrives in the
