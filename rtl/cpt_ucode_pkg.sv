@@ -2,10 +2,10 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'h6bb3627d;
+  localparam logic [31:0] RomId = 32'h385083f0;
   localparam logic [10:0] ProtLo = 11'h000;
   localparam logic [10:0] ProtHi = 11'h0a1;
-  localparam int unsigned LongestBlock = 70;
+  localparam int unsigned LongestBlock = 54;
 
   // ROM symbols
   localparam logic [11:0] RomReset = 12'h000;
@@ -19,23 +19,23 @@ package cpt_ucode_pkg;
   localparam logic [11:0] RomDispatchJob = 12'h0a2;
   localparam logic [11:0] RomJobUnsupported = 12'h0ca;
   localparam logic [11:0] RomJobTrkCfg = 12'h0d2;
-  localparam logic [11:0] RomWlEnter = 12'h1ba;
-  localparam logic [11:0] RomWlCfg = 12'h1c5;
-  localparam logic [11:0] RomWlWait = 12'h1d4;
-  localparam logic [11:0] RomWlResults = 12'h1e0;
-  localparam logic [11:0] RomWlCheck = 12'h1e9;
-  localparam logic [11:0] RomWlExit = 12'h232;
-  localparam logic [11:0] RomRtRg = 12'h24f;
-  localparam logic [11:0] RomRtRe = 12'h2f9;
-  localparam logic [11:0] RomRtWe = 12'h4f0;
-  localparam logic [11:0] RomJobWl = 12'h701;
-  localparam logic [11:0] RomJobRg = 12'h708;
-  localparam logic [11:0] RomJobRe = 12'h70f;
-  localparam logic [11:0] RomJobWe = 12'h716;
-  localparam logic [11:0] RomJobFull = 12'h71d;
-  localparam logic [11:0] RomJobApply = 12'h76f;
-  localparam logic [11:0] RomJobTrack = 12'h7cf;
-  localparam logic [11:0] RomTrkEnter = 12'h7e4;
-  localparam logic [11:0] RomTrkExit = 12'h7e9;
+  localparam logic [11:0] RomWlEnter = 12'h21d;
+  localparam logic [11:0] RomWlCfg = 12'h228;
+  localparam logic [11:0] RomWlWait = 12'h237;
+  localparam logic [11:0] RomWlResults = 12'h243;
+  localparam logic [11:0] RomWlCheck = 12'h24a;
+  localparam logic [11:0] RomWlExit = 12'h293;
+  localparam logic [11:0] RomRtRg = 12'h2b0;
+  localparam logic [11:0] RomRtRe = 12'h35a;
+  localparam logic [11:0] RomRtWe = 12'h506;
+  localparam logic [11:0] RomJobWl = 12'h6cc;
+  localparam logic [11:0] RomJobRg = 12'h6d3;
+  localparam logic [11:0] RomJobRe = 12'h6da;
+  localparam logic [11:0] RomJobWe = 12'h6e1;
+  localparam logic [11:0] RomJobFull = 12'h6e8;
+  localparam logic [11:0] RomJobApply = 12'h73a;
+  localparam logic [11:0] RomJobTrack = 12'h79a;
+  localparam logic [11:0] RomTrkEnter = 12'h7af;
+  localparam logic [11:0] RomTrkExit = 12'h7b4;
 
 endpackage

@@ -327,67 +327,138 @@ sweep_paused:
 sweep_ended:
     ret
 
-; Store the sweep's lane results at r3 + lane and gather the found bits of
-; the lanes in r8 into r9
+; Store the sweep's lane results at r3 + lane for the lanes in r8, and
+; gather their found bits into r9. A lane outside the mask keeps its words.
 lane_found:
     li r9, 0
+    andi r2, r8, 0x01
+    br z, lf_lane1
+
+lf_put0:
     movr r1, edge.lane[0]
     rwr 0(r3), r1
     shri r1, r1, FOUND_BIT
     andi r1, r1, 0x01
     or r9, r9, r1
+
+lf_lane1:
+    andi r2, r8, 0x02
+    br z, lf_lane2
+
+lf_put1:
     movr r1, edge.lane[1]
     rwr 1(r3), r1
     shri r1, r1, FOUND_BIT - 1
     andi r1, r1, 0x02
     or r9, r9, r1
+
+lf_lane2:
+    andi r2, r8, 0x04
+    br z, lf_lane3
+
+lf_put2:
     movr r1, edge.lane[2]
     rwr 2(r3), r1
     shri r1, r1, FOUND_BIT - 2
     andi r1, r1, 0x04
     or r9, r9, r1
+
+lf_lane3:
+    andi r2, r8, 0x08
+    br z, lf_lane4
+
+lf_put3:
     movr r1, edge.lane[3]
     rwr 3(r3), r1
     shri r1, r1, FOUND_BIT - 3
     andi r1, r1, 0x08
     or r9, r9, r1
+
+lf_lane4:
+    andi r2, r8, 0x10
+    br z, lf_done
+
+lf_put4:
     movr r1, edge.lane[4]
     rwr 4(r3), r1
     shri r1, r1, FOUND_BIT - 4
     andi r1, r1, 0x10
     or r9, r9, r1
-    and r9, r9, r8
+
+lf_done:
     ret
 
 ; The same for the per-lane Vref results
 vref_found:
     li r9, 0
+    andi r2, r8, 0x01
+    br z, vf_lane1
+
+vf_put0:
     movr r1, edge.vref_lane[0]
     rwr 0(r3), r1
     shri r1, r1, VREF_FOUND_BIT
     andi r1, r1, 0x01
     or r9, r9, r1
+
+vf_lane1:
+    andi r2, r8, 0x02
+    br z, vf_lane2
+
+vf_put1:
     movr r1, edge.vref_lane[1]
     rwr 1(r3), r1
     shri r1, r1, VREF_FOUND_BIT - 1
     andi r1, r1, 0x02
     or r9, r9, r1
+
+vf_lane2:
+    andi r2, r8, 0x04
+    br z, vf_lane3
+
+vf_put2:
     movr r1, edge.vref_lane[2]
     rwr 2(r3), r1
     shri r1, r1, VREF_FOUND_BIT - 2
     andi r1, r1, 0x04
     or r9, r9, r1
+
+vf_lane3:
+    andi r2, r8, 0x08
+    br z, vf_lane4
+
+vf_put3:
     movr r1, edge.vref_lane[3]
     rwr 3(r3), r1
     shri r1, r1, VREF_FOUND_BIT - 3
     andi r1, r1, 0x08
     or r9, r9, r1
+
+vf_lane4:
+    andi r2, r8, 0x10
+    br z, vf_done
+
+vf_put4:
     movr r1, edge.vref_lane[4]
     rwr 4(r3), r1
     shri r1, r1, VREF_FOUND_BIT - 4
     andi r1, r1, 0x10
     or r9, r9, r1
-    and r9, r9, r8
+
+vf_done:
+    ret
+
+; Eye placement of one bit: r1 holds its edge word on entry, and on return
+; r2 the center code and r1 the word with the code in [31:26], which is stored
+; at r4. r4 then points at the next bit's word.
+put_bit:
+    shri r2, r1, 8
+    add r2, r1, r2
+    shri r2, r2, 1
+    shli r3, r2, CODE_SHIFT
+    or r1, r1, r3
+    rwr 0(r4), r1
+    addi r4, r4, 1
     ret
 
 ; r1 = the smallest Vref window of the lanes in r8 (WINDOW_MASK if none).
@@ -449,8 +520,6 @@ wl_paused:
     br nz, wl_payback
 
 wl_results:
-    movr r1, edge.lane[0]
-    rwr RES_WL + 0(r0), r1
     li r1, STEP_SWEPT << 8
     or r1, r1, r13
     rwr RES_PROGRESS(r0), r1
@@ -755,15 +824,11 @@ re_lane0:
 re_set0:
     movr r1, edge.vref_lane[0]
     movw phy.rd_vref[lane 0], r1
+    li r4, RES_RE_BIT
 .rept BIT, 0, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.rd_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_RE_BIT + BIT(r0), r1
 .endr
 
 re_lane1:
@@ -773,15 +838,11 @@ re_lane1:
 re_set1:
     movr r1, edge.vref_lane[1]
     movw phy.rd_vref[lane 1], r1
+    li r4, RES_RE_BIT + 8
 .rept BIT, 8, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.rd_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_RE_BIT + BIT(r0), r1
 .endr
 
 re_lane2:
@@ -791,15 +852,11 @@ re_lane2:
 re_set2:
     movr r1, edge.vref_lane[2]
     movw phy.rd_vref[lane 2], r1
+    li r4, RES_RE_BIT + 16
 .rept BIT, 16, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.rd_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_RE_BIT + BIT(r0), r1
 .endr
 
 re_lane3:
@@ -809,15 +866,11 @@ re_lane3:
 re_set3:
     movr r1, edge.vref_lane[3]
     movw phy.rd_vref[lane 3], r1
+    li r4, RES_RE_BIT + 24
 .rept BIT, 24, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.rd_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_RE_BIT + BIT(r0), r1
 .endr
 
 re_lane4:
@@ -827,15 +880,11 @@ re_lane4:
 re_set4:
     movr r1, edge.vref_lane[4]
     movw phy.rd_vref[lane 4], r1
+    li r4, RES_RE_BIT + 32
 .rept BIT, 32, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.rd_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_RE_BIT + BIT(r0), r1
 .endr
 
 ; Every bit of the mask takes half its window as its tracking probe offset
@@ -1004,15 +1053,11 @@ we_lane0:
     br z, we_lane1
 
 we_set0:
+    li r4, RES_WE_BIT
 .rept BIT, 0, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.wr_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_WE_BIT + BIT(r0), r1
 .endr
 
 we_lane1:
@@ -1020,15 +1065,11 @@ we_lane1:
     br z, we_lane2
 
 we_set1:
+    li r4, RES_WE_BIT + 8
 .rept BIT, 8, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.wr_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_WE_BIT + BIT(r0), r1
 .endr
 
 we_lane2:
@@ -1036,15 +1077,11 @@ we_lane2:
     br z, we_lane3
 
 we_set2:
+    li r4, RES_WE_BIT + 16
 .rept BIT, 16, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.wr_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_WE_BIT + BIT(r0), r1
 .endr
 
 we_lane3:
@@ -1052,15 +1089,11 @@ we_lane3:
     br z, we_lane4
 
 we_set3:
+    li r4, RES_WE_BIT + 24
 .rept BIT, 24, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.wr_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_WE_BIT + BIT(r0), r1
 .endr
 
 we_lane4:
@@ -1068,15 +1101,11 @@ we_lane4:
     br z, we_commit
 
 we_set4:
+    li r4, RES_WE_BIT + 32
 .rept BIT, 32, 8
     movr r1, edge.vref_bit[BIT]
-    shri r2, r1, 8
-    add r2, r1, r2
-    shri r2, r2, 1
+    call put_bit
     movw phy.wr_dq[bit BIT], r2
-    shli r2, r2, CODE_SHIFT
-    or r1, r1, r2
-    rwr RES_WE_BIT + BIT(r0), r1
 .endr
 
 ; Back to the MPR compare and location that tracking expects

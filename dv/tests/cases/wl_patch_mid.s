@@ -16,17 +16,7 @@ p_enter:
     mrs mr1, r1
     jmp wl_cfg
 
-; Lane 0 is already read and stored by the ROM block
+; The ROM block has formed the progress word in r1
 p_results:
-    movr r1, edge.lane[1]
-    rwr RES_WL + 1(r0), r1
-    movr r1, edge.lane[2]
-    rwr RES_WL + 2(r0), r1
-    movr r1, edge.lane[3]
-    rwr RES_WL + 3(r0), r1
-    movr r1, edge.lane[4]
-    rwr RES_WL + 4(r0), r1
-    li r1, STEP_SWEPT << 8
-    or r1, r1, r13
     rwr RES_PROGRESS(r0), r1
     jmp wl_check
