@@ -86,6 +86,8 @@ module cpt_seq_exec
   logic       [NumEvents-1:0]            pending_d;
   logic       [NumEvents-1:0]            events_q;
   logic       [NumEvents-1:0]            events_d;
+  logic       [NumEvents-1:0]            wait_ready;
+  logic       [NumEvents-1:0]            wait_taken;
   logic       [   TimerW-1:0]            timer_q;
   logic       [   TimerW-1:0]            timer_d;
   logic       [WriteCntW-1:0]            writes_q;
@@ -310,15 +312,21 @@ module cpt_seq_exec
     end
   end
 
-  // An event that arrives in the cycle WAITE clears its mask stays pending
+  // WAITE takes only the lowest-numbered pending event of its mask. The others
+  // stay pending for the next wait, so a tick that ends an idle wait together
+  // with a command is not lost. An event that arrives in the cycle a WAITE
+  // ends stays pending as well.
+  assign wait_ready = pending_q & x_q.a[NumEvents-1:0];
+  assign wait_taken = wait_ready & (~wait_ready + NumEvents'(1));
+
   always_comb begin
     pending_d = pending_q | events_i;
     events_d  = events_q;
     if (flush_i) begin
       pending_d = (pending_q | events_i) & KeepOnError;
     end else if (wait_end && (x_q.op == ExWaitE)) begin
-      pending_d = (pending_q & ~x_q.a[NumEvents-1:0]) | events_i;
-      events_d  = pending_q & x_q.a[NumEvents-1:0];
+      pending_d = (pending_q & ~wait_taken) | events_i;
+      events_d  = wait_taken;
     end else if (seq_write && (x_q.seq_index == SeqIdxEvents)) begin
       events_d = x_q.a[NumEvents-1:0];
     end
@@ -508,6 +516,8 @@ module cpt_seq_exec
   `CPT_ASSERT(WriteCountBound, writes_q <= WriteCntW'(BlockWriteLimit))
   `CPT_ASSERT_KNOWN(ExecValidKnown, x_valid_q)
   `CPT_COVER(WaitEndsOnEvent, wait_end && (x_q.op == ExWaitE))
+  `CPT_ASSERT(WaitTakesOneEvent, (wait_end && (x_q.op == ExWaitE)) |-> $onehot(wait_taken))
+  `CPT_COVER(EventLeftPending, wait_end && (x_q.op == ExWaitE) && (wait_ready != wait_taken))
   `CPT_COVER(EventInClearCycle,
              wait_end && (x_q.op == ExWaitE) && |(events_i & x_q.a[NumEvents-1:0]))
   `CPT_COVER(BlockWriteOverflow, overflow_q)

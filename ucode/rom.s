@@ -152,7 +152,8 @@ idle_cmd:
 idle_track:
     waite cmd, tick
 
-; A command and a tick in the same wait run the command, and the tick is lost
+; A command and a tick in the same wait run the command, and the tick stays
+; pending for the next wait
 idle_track_event:
     movr r1, seq.events
     andi r1, r1, EV_CMD

@@ -527,8 +527,9 @@ package cpt_tlm_pkg;
           return 1'b1;
         end
         if (ready == 0) return 1'b0;
-        events_taken = ready;
-        events_pending &= ~wait_mask;
+        // The wait takes the lowest-numbered ready event, the others stay pending
+        events_taken = ready & (~ready + 8'd1);
+        events_pending &= ~events_taken;
         waiting = 1'b0;
         return 1'b1;
       end

@@ -822,8 +822,10 @@ module tb_cpt_seq;
           if ((m_pending & iwaite.mask) == 0) begin
             $fatal(1, "model: WAITE at %03h would never end", p);
           end
+          // The wait takes the lowest-numbered pending event of its mask
           m_events  = m_pending & iwaite.mask;
-          m_pending = (m_pending & ~iwaite.mask) | late_events[waite_no];
+          m_events  = m_events & (~m_events + 8'd1);
+          m_pending = (m_pending & ~m_events) | late_events[waite_no];
           waite_no++;
         end
 
