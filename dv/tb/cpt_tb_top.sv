@@ -356,6 +356,7 @@ module tb
       "meet_result_drain": test_meet_result_drain();
       "meet_cmd_during_job": test_meet_cmd_during_job();
       "meet_track_during_job": test_meet_track_during_job();
+      "meet_track_with_cmd": test_meet_track_with_cmd();
       "meet_abort_idle": test_meet_abort_idle();
       "meet_abort_swap": test_meet_abort_swap();
       "meet_irq_clear": test_meet_irq_clear();

@@ -384,6 +384,90 @@ task automatic test_meet_track_during_job();
   wait_cycles(500);
 endtask
 
+// A tracking tick and command 6 end the same idle wait. The command's job runs
+// first, and the tracking pass follows at the next idle wait instead of an
+// interval later. The command write is timed from the tick period and the
+// write-to-event latency measured on the enable command, and moved until both
+// events land in one cycle.
+task automatic test_meet_track_with_cmd();
+  int unsigned interval = 3000;
+  int unsigned attempts = 0;
+  longint track_requests[$];
+  longint ticks[$];
+  longint cmd_events[$];
+  longint issue;
+  longint latency;
+  longint target;
+  longint both_at = -1;
+  logic [31:0] causes;
+  bit seen;
+  bit watching = 1'b1;
+  bringup(1'b1);
+  u_mc.ack_mode[1] = u_mc.AckDelay;
+  u_mc.ack_delay[1] = 4;
+  u_mc.grant_bound[1] = 64;
+  fork
+    begin
+      logic req_before = 1'b0;
+      while (watching) begin
+        wait_cycles(1);
+        if (phymstr_req === 1'b1 && req_before !== 1'b1 && phymstr_type == 2'd0) track_requests.push_back(cycles);
+        req_before = phymstr_req;
+        if (dut.track_tick === 1'b1) ticks.push_back(cycles);
+        if (dut.cmd_evt === 1'b1) cmd_events.push_back(cycles);
+        if (dut.track_tick === 1'b1 && dut.cmd_evt === 1'b1) both_at = cycles;
+      end
+    end
+  join_none
+  u_apb.write(RegTrackInterval, interval);
+  u_apb.write(RegCtrl, 32'h2);
+  issue = cycles;
+  u_apb.write(RegCmd, JobTrack);
+  wait_for_job_causes(2000, causes, seen);
+  clear_irq(causes);
+  latency = cmd_events[$] - issue;
+
+  while (both_at < 0 && attempts < 8) begin
+    while (ticks.size() == 0) wait_cycles(1);
+    target = ticks[$] + 2 * interval;
+    while (cycles < target - latency) wait_cycles(1);
+    issue = cycles;
+    u_apb.write(RegCmd, JobTrack);
+    wait_for_job_causes(2000, causes, seen);
+    clear_irq(causes);
+    if (both_at < 0) latency += cmd_events[$] - ticks[$];
+    attempts++;
+  end
+  if (both_at < 0) begin
+    tb_fail($sformatf("track with cmd: no command event met a tick in %0d attempts", attempts));
+  end else begin
+    longint first_after = -1;
+    logic [31:0] status;
+    u_apb.read(RegStatus, status);
+    if (status[15:0] != status_word(JobTrack, StateDone, 0)) begin
+      tb_fail($sformatf("track with cmd: STATUS 0x%08h after command 6", status));
+    end
+    wait_cycles(interval / 2);
+    foreach (track_requests[i]) begin
+      if (track_requests[i] > both_at && first_after < 0) first_after = track_requests[i];
+    end
+    $display("[tb] meet_track_with_cmd: tick and command event at cycle %0d after %0d attempts, next tracking request at %0d",
+             both_at, attempts, first_after);
+    if (first_after < 0) begin
+      tb_fail($sformatf("track with cmd: no tracking request within %0d cycles of the tick that met the command",
+                        cycles - both_at));
+    end else if (first_after - both_at > 400) begin
+      tb_fail($sformatf("track with cmd: first tracking request %0d cycles after the tick that met the command",
+                        first_after - both_at));
+    end
+  end
+  watching = 1'b0;
+  check_no_errors();
+  u_apb.write(RegCtrl, 0);
+  u_apb.write(RegCmd, JobTrack);
+  wait_cycles(500);
+endtask
+
 // ---------------------------------------------------------------------------
 // Aborts
 
