@@ -136,7 +136,7 @@ Offset           Name                    Access  Fields (reset value)
 0x024            ``ERR_LIMIT``           RW      [7:0] (4)
 0x028            ``CFC_TIMEOUT``         RW      [15:0] block timeout bound in cycles, 0 disables (256)
 0x02C            ``WAIT_LIMIT``          RW      [23:0] longest event wait in cycles, 0 disables (262144)
-0x030            ``TRACK_INTERVAL``      RW      [23:0] cycles between tracking events (40000)
+0x030            ``TRACK_INTERVAL``      RW      [23:0] cycles between tracking events (5000)
 0x034            ``TRACK_GRANT_BOUND``   RW      [15:0] grant bound of a tracking window (64)
 0x038            ``TRACK_PROBE_BURSTS``  RW      [7:0] MPR reads per tracking probe (4)
 0x03C            ``TRACK_HYSTERESIS``    RW      [3:0] consecutive votes before a move (2)

@@ -159,7 +159,7 @@
 #define CPT_RETRY_LIMIT_RESET             3u
 #define CPT_ERR_LIMIT_RESET               4u
 #define CPT_CFC_TIMEOUT_RESET             256u
-#define CPT_TRACK_INTERVAL_RESET          40000u
+#define CPT_TRACK_INTERVAL_RESET          5000u
 #define CPT_TRACK_GRANT_BOUND_RESET       64u
 #define CPT_TRACK_PROBE_BURSTS_RESET      4u
 #define CPT_TRACK_HYSTERESIS_RESET        2u

@@ -486,7 +486,7 @@ module cpt_regs
       retry_limit_q <= 8'd3;
       err_limit_q <= 8'd4;
       cfc_timeout_q <= TimeoutW'(256);
-      track_interval_q <= TimerW'(40000);
+      track_interval_q <= TimerW'(5000);
       grant_bound_q <= 16'd64;
       probe_bursts_q <= 8'd4;
       hysteresis_q <= 4'd2;

@@ -29,7 +29,7 @@ function automatic void build_reg_table(ref reg_desc_t regs[$]);
   add_reg(regs, RegUcodeIrq, "UCODE_IRQ", 0, '1, 0);
   add_reg(regs, RegRetryLimit, "RETRY_LIMIT", 3, 32'hFF, 1);
   add_reg(regs, RegErrLimit, "ERR_LIMIT", 4, 32'hFF, 1);
-  add_reg(regs, RegTrackInterval, "TRACK_INTERVAL", 40000, 32'hFF_FFFF, 1);
+  add_reg(regs, RegTrackInterval, "TRACK_INTERVAL", 5000, 32'hFF_FFFF, 1);
   add_reg(regs, RegTrackGrantBound, "TRACK_GRANT_BOUND", 64, 32'hFFFF, 1);
   add_reg(regs, RegTrackProbeBursts, "TRACK_PROBE_BURSTS", 4, 32'hFF, 1);
   add_reg(regs, RegTrackHysteresis, "TRACK_HYSTERESIS", 2, 32'hF, 1);

@@ -108,7 +108,7 @@ task automatic check_after_reset(string which);
   u_apb.check(RegTRefi, 3120, '1, {which, ": T_REFI"});
   u_apb.check(RegSettle, 4, '1, {which, ": SETTLE"});
   u_apb.check(RegWinCount, 0, '1, {which, ": WIN_COUNT"});
-  u_apb.check(RegTrackInterval, 40000, '1, {which, ": TRACK_INTERVAL"});
+  u_apb.check(RegTrackInterval, 5000, '1, {which, ": TRACK_INTERVAL"});
   u_apb.check(RegErrFirst, 0, '1, {which, ": ERR_FIRST"});
   u_apb.check(RegErrCount0 + 16'(4 * ErrCapture), 0, '1, {which, ": ERR_COUNT[CAPTURE]"});
   u_apb.read(RegStatus, data);
