@@ -274,6 +274,17 @@ tracking pass. The edge unit raises ``owner_o`` for the whole pass, issues its
 own groups and setting writes, and pulses ``done_o`` at the end, which is the
 ``EvSweep`` event. ``tick_o`` pulses at every tracking interval.
 
+Each pass takes the lane mask in its start cycle and keeps it to the end, so a
+write to ``EdgeIdxLaneMask`` while a pass runs applies from the next one. The
+unit keeps one copy for sweeps and one for tracking passes. The sweep copy
+sets the point and restore writes, the accumulators that a point updates and
+the Vref comparison. A resumed sweep uses the copy of its start even when the
+mask was written while it was paused. The tracking copy sets the probe and
+move writes and the vote counters that a pass commits. A lane outside the
+sweep copy is neither written nor cleared, so its result registers keep the
+values of the last sweep that included it. The probe offset loads of
+``EdgeIdxControl`` bits 2 and 3 act at once and use the mask as written.
+
 A sweep can be paused at a point boundary, so that the microcode can leave a
 mode in which DDR4 forbids refresh and let the engine pay back the owed
 refreshes. Writing bit 0 of ``EdgeIdxControl`` asks for a pause. The unit
@@ -364,8 +375,13 @@ Events
 
 ``events`` is a vector of one-cycle pulses indexed by ``event_e``. The sequencer
 latches them into a pending register. ``WAITE`` ends when a pending event is in
-its mask. It clears the pending bits in the mask and keeps them in
-``SeqIdxEvents`` for ``MOVR``.
+its mask. It takes the lowest-numbered pending event of the mask, clears that
+bit and keeps it in ``SeqIdxEvents`` for ``MOVR``. Other pending events of the
+mask stay pending and end the next ``WAITE`` that names them. For example a
+command and a tracking tick that arrive during one idle wait run the command
+first (``EvCmd`` is event 0), and the tick ends the idle wait after the job.
+In the same way a refresh-owed event that ends a sweep wait together with
+``EvSweep`` stays pending, and the next sweep pauses after its first point.
 
 Registers
 ~~~~~~~~~

@@ -283,10 +283,11 @@ record base of the running job, and on entry to the dispatch it holds the
 stage to resume from. ``r14`` and ``r15`` hold the state of a Vref sweep.
 
 The idle loop waits on the command event, or on the command and tracking
-events while ``TRACK_ENABLE`` is set. Its wait is the swap safe point: call
-depth 0 with the PC in the ROM. The vectors, the recovery routine, ``init``
-and the idle loop form the protected range. The command dispatch and every
-job lie above it.
+events while ``TRACK_ENABLE`` is set. When both are pending, the wait takes
+the command, and the tick ends the idle wait that follows the job. Its wait
+is the swap safe point: call depth 0 with the PC in the ROM. The vectors, the
+recovery routine, ``init`` and the idle loop form the protected range. The
+command dispatch and every job lie above it.
 
 Training jobs
 ~~~~~~~~~~~~~
@@ -308,6 +309,14 @@ which DDR4 forbids refresh sets the refresh hold first and clears it after
 leaving the mode. Before each sweep, ``pay_owed`` waits in steps of 256
 cycles until ``dce.owed`` reads 0 and then sets the hold.
 
+Two subroutines store the lane words of a sweep. ``lane_found`` (leveling,
+gate) and ``vref_found`` (read and write eye) store the word of each lane in
+the mask at its address and gather the found bits of those lanes, and they
+skip every other lane, so its words keep their values even when the job
+fails. The eyes place their bits through ``put_bit``, which forms a bit's
+center from its edge word, stores the word with the code and returns the
+code for the setting write.
+
 Every sweep wait also ends on the refresh-owed event. ``sweep_event`` then
 asks the edge unit to pause after its current point (``edge.control`` bit
 0), waits for ``EvSweep`` and reads the paused flag (``edge.status`` bit 3).
@@ -323,8 +332,8 @@ stays pending, so the next sweep pauses after its first point and finds
 nothing owed.
 
 Write leveling sets the hold, writes MR1 = ``PARAM1`` | 0x0080 and sweeps
-``wr_dqs``. It stores the five lane results, checks that every lane in the
-mask found a transition, writes each enabled lane's tap to ``wr_dqs`` and
+``wr_dqs``. It stores the results of the lanes in the mask, checks that each
+of them found a transition, writes each enabled lane's tap to ``wr_dqs`` and
 restores MR1.
 
 Read gate sets MPR mode (MR3 = ``PARAM3`` | 0x0004) under the hold and
@@ -394,6 +403,15 @@ bit 15 set). It then requests a tracking window with the grant bound from
 ``regs.track_cfg``. A withheld grant skips the interval, which the engine
 counts. No hold is needed, because a tracking window has no refresh.
 
+A pass votes each tracked delay up, down or not at all, and a delay moves one
+tap after ``TRACK_HYSTERESIS`` votes in a row. The reset values (interval
+5,000, hysteresis 2) let a delay that has fallen one tap behind move within
+two passes. When the controller holds every second grant to the bound, those
+two passes take at most 20,000 cycles, which is half the period of the
+specified drift of one tap per 40,000 cycles. A shorter interval raises the
+bus time that tracking takes (under 200 cycles per window), and a hysteresis
+of 1 would move a delay on a single noisy probe.
+
 The window holds three short blocks: the grant check, ``TRACK`` with its
 wait, and SETC, release and a one-cycle ``WAITT``. The edge unit queues the
 MPR entry ahead of its first probe and the MPR exit right behind its last
@@ -452,10 +470,10 @@ otherwise it ends the job as failed with reason 4.
 Budgets
 -------
 
-The ROM holds 2,035 of 2,048 words in 191 blocks. The longest block is
-``re_set0`` at 70 cycles (body and header), below the reset value of
-``CFC_TIMEOUT``. No block has more than 8 write-buffer writes. ``make
-ucode`` prints these figures and the protected range.
+The ROM holds 1,982 of 2,048 words in 292 blocks. The longest block is
+``wl_apply0`` at 54 cycles (body and header), below the reset value of
+``CFC_TIMEOUT``. No block has more than 3 write-buffer writes. ``make
+ucode`` prints the word count, the longest block and the protected range.
 
 The cycle counts below are estimates from the instruction counts and the
 budget of the specification (tCCD_L 2, capture latency 16, SETTLE 4, 64
@@ -483,8 +501,9 @@ interface document does not fix yet:
 
 * ``regs.track_cfg`` reads ``TRACK_ENABLE`` in bit 0, ``TRACK_HYSTERESIS`` in
   [7:4], ``TRACK_PROBE_BURSTS`` in [15:8] and ``TRACK_GRANT_BOUND`` in [31:16].
-* ``seq.events`` holds the events that ended the last ``WAITE`` at their
-  event numbers.
+* ``seq.events`` holds the one event that the last ``WAITE`` took, at its
+  event number. A ``WAITE`` takes the lowest-numbered pending event of its
+  mask and leaves the others pending.
 * ``cfc.last_class`` reads 12 after an abort, and ``cfc.consecutive``
   includes the error that entered recovery.
 * ``dce.win_kind`` reads no window (3) once a release has taken effect. The
@@ -499,6 +518,3 @@ refresh. With the hold set at no owed refresh, a sweep must take less than
 bursts per point. Write leveling alone waits on the refresh-owed event
 during its sweep, and it too can only leave leveling mode once the sweep
 ends.
-
-A command and a tracking tick that end the same idle wait run the command,
-and that tick is lost.

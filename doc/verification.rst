@@ -339,11 +339,11 @@ test list. Every full-training run uses the reset timing registers (``T_REFI``
 ============================  ============================  ===================  ========================
 Target                        Test                          Measured             Result
 ============================  ============================  ===================  ========================
-Full training of five lanes   ``top_train_full`` (16        200,168 cycles from  Met, every result
+Full training of five lanes   ``top_train_full`` (16        201,474 cycles from  Met, every result
 below 2,000,000 cycles        bursts, capture latency 24,   the ``CMD`` write    within tolerance
                               ``SETTLE`` 8)                 to the interrupt
-Same, four lanes              ``top_train_full_ecc_off``    199,999 cycles       Met
-Same, one burst per point     ``top_train_full_one_burst``  93,942 cycles        Met
+Same, four lanes              ``top_train_full_ecc_off``    201,129 cycles       Met
+Same, one burst per point     ``top_train_full_one_burst``  95,215 cycles        Met
 Trained centers within two    ``top_track_drift``           2 taps               Met
 taps under drift
 Tracking window below 200     ``top_track_drift``           190 cycles (189 in   Met
@@ -354,9 +354,9 @@ cycles at latency 24 and                                    ``WIN_LEN_LAST``)
 Burst k of a training group uses column 8k of ``TRAIN_ROW``, so the 16 reads
 of a write-eye point find the 16 bursts that its writes stored. In
 ``top_train_full`` the held modes lasted past ``T_REFI`` (write leveling
-5,428 cycles, MPR 4,324, VrefDQ training 6,447), the block issued 65
+5,479 cycles, MPR 4,324, VrefDQ training 6,447), the block issued 65
 refreshes, no refresh came in a held mode, and the longest gap between
-refreshes while the block owned the bus was 7,117 cycles against nine
+refreshes while the block owned the bus was 7,696 cycles against nine
 ``T_REFI`` (28,080). The controller model checked its first command after
 every release against the block's last REF, PRE, MRS, WR and RD.
 
@@ -367,9 +367,8 @@ then drifts by one tap per 40,000 cycles (even lanes up, odd lanes down) for
 window, and again after each window. Probe codes inside a window are not
 compared. The worst deviation was 2 taps over 48 windows, none skipped. The
 tracking probes use each bit's own offset, half its trained read window, so a
-bit with a wide eye follows as closely as one with a narrow eye. A run at the
-reset ``TRACK_INTERVAL`` of 40,000 ended 11 taps behind, because with a
-hysteresis of 2 tracking cannot move one tap per interval.
+bit with a wide eye follows as closely as one with a narrow eye. The test
+does not yet run at the reset interval of 5,000 or with skipped windows.
 
 The other tests of the group check the following cases.
 
@@ -540,11 +539,11 @@ Test                        Not run in                   Reason
                                                          block inside a tracking window.
 ==========================  ===========================  ==================================================
 
-In the builds without the ECC lane, the leveling tests that check the result
-RAM against the reference model run with ``+TLM_WAIVE_LANE_WORDS``, because of
-the known issue of the lane words (see the known issues). ``apb_map`` runs in
-all four builds and checks that the registers of the missing lane and the
-patch window behave as the Register map section says.
+In the builds without the ECC lane, the leveling and training tests check
+that lane 4 keeps its result words, as every build does for the lanes outside
+the mask. ``apb_map`` runs in all four builds and checks that the registers
+of the missing lane and the patch window behave as the Register map section
+says.
 
 The 132 lines of ``dv/tests/testlist`` that use the top-level bench were run
 with the runner of ``make top`` on the microcode of ``make ucode``: 115 passed
