@@ -62,6 +62,8 @@ module cpt_phy_model
   int unsigned settle = 4;
   int unsigned drift_period[NumLanes];
   int          drift_sign[NumLanes];
+  // Taps per leg of a drift that turns back; 0 drifts one way
+  int unsigned drift_turn = 0;
   longint      drift_start = 0;
   bit          noise_enable = 1'b1;
   int unsigned drop_captures = 0;
@@ -211,8 +213,13 @@ module cpt_phy_model
 
   // Ground-truth accessors
   function automatic int drift_now(int lane);
+    int steps;
+    int phase;
     if (drift_period[lane] == 0 || cycle < drift_start) return 0;
-    return drift_sign[lane] * int'((cycle - drift_start) / drift_period[lane]);
+    steps = int'((cycle - drift_start) / drift_period[lane]);
+    if (drift_turn == 0) return drift_sign[lane] * steps;
+    phase = steps % (2 * int'(drift_turn));
+    return drift_sign[lane] * ((phase <= int'(drift_turn)) ? phase : 2 * int'(drift_turn) - phase);
   endfunction
 
   function automatic int true_wl_tap(int lane);

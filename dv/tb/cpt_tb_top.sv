@@ -317,6 +317,7 @@ module tb
   `include "test_train.svh"
   `include "test_swap.svh"
   `include "test_recovery.svh"
+  `include "test_meet_sweep.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -367,6 +368,9 @@ module tb
       "train_jobs": test_train_jobs(JobReadEye);
       "train_write_eye": test_train_jobs(JobWriteEye);
       "track_drift": test_track_drift();
+      "track_tick_with_cmd": test_track_tick_with_cmd();
+      "sweep_lane_join": test_sweep_lane_join();
+      "train_jobs_masked": test_train_jobs_masked();
       "track_grant_withheld": test_track_grant("withhold");
       "track_grant_at_bound": test_track_grant("at_bound");
       "refresh_hold_overrun": test_refresh_hold_overrun();

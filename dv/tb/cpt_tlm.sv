@@ -656,6 +656,12 @@ package cpt_tlm_pkg;
         OpTrack: begin
           need_bus("tracking pass");
           record(TxTrack, 0, 0);
+          // The edge unit writes MR3 around its probes when the entry word has bit 15
+          if (edge_cfg[EdgeIdxMprEntry][15]) begin
+            record(TxMrs, 3, 32'(edge_cfg[EdgeIdxMprEntry][13:0]));
+            record(TxMrs, 3, 32'(edge_cfg[EdgeIdxMprExit][13:0]));
+            mrs_count += 2;
+          end
           tracked = 1'b1;
           swept[PhyRdDq] = 1'b1;
           swept[PhyRdGate] = 1'b1;

@@ -479,25 +479,35 @@ function automatic void print_track_state(int unsigned window);
   end
 endfunction
 
-// Tracking under a read DQS drift of one tap per 40,000 cycles on every lane, even
-// lanes upward and odd lanes downward. The write path does not drift.
+// Tracking under a read DQS drift of one tap per 40,000 cycles. Every lane drifts
+// DRIFT_TURN taps one way and back, even lanes upward first and odd lanes downward
+// first, and the write path does not drift. TRACK_INTERVAL and TRACK_HYSTERESIS keep
+// their reset values unless +TRACK_INTERVAL is given. With +GRANT_HELD the controller
+// grants every second tracking request only in the last cycle before its bound.
 task automatic test_track_drift();
   bit ok;
+  bit grant_held = $test$plusargs("GRANT_HELD");
+  bit holding = 1'b0;
+  bit set_interval;
   logic [31:0] word;
   logic [31:0] skips;
   logic [31:0] longest;
-  int unsigned interval = 10000;
-  int unsigned grant_bound = 64;
-  longint run_cycles = 480000;
+  logic [31:0] interval;
+  logic [31:0] hysteresis;
+  logic [31:0] grant_bound;
+  int unsigned turn = 8;
+  int unsigned held_windows = 0;
+  longint run_cycles = 960000;
   longint start;
   int unsigned seen_windows;
   int unsigned longest_read = 0;
   int worst_total = 0;
   int worst_at_window = 0;
-  void'($value$plusargs("TRACK_INTERVAL=%d", interval));
+  set_interval = $value$plusargs("TRACK_INTERVAL=%d", interval);
+  void'($value$plusargs("DRIFT_TURN=%d", turn));
   void'($value$plusargs("DRIFT_CYCLES=%d", run_cycles));
   train_bringup(1'b1);
-  u_phy.keep_clear_of_ends(int'(run_cycles / DriftPeriod) + 2);
+  u_phy.keep_clear_of_ends(int'(turn) + 2);
   train_full_run(ok);
   if (!ok) return;
   check_no_errors();
@@ -505,18 +515,40 @@ task automatic test_track_drift();
   // Firmware keeps the trained MR6 for recovery and reinitialization
   read_result(ResMr6, word);
   u_apb.write(RegParam0 + 16'(4 * 6), word);
-  u_apb.write(RegTrackInterval, interval);
-  u_apb.write(RegTrackGrantBound, grant_bound);
-  u_mc.grant_bound[1] = grant_bound;
+  if (set_interval) u_apb.write(RegTrackInterval, interval);
+  u_apb.read(RegTrackInterval, interval);
+  u_apb.read(RegTrackHysteresis, hysteresis);
+  u_apb.read(RegTrackGrantBound, grant_bound);
+  u_mc.grant_bound[1] = grant_bound[15:0];
   u_apb.write(RegIrqEnable, IrqJobMask | (32'd1 << IrqChecker) | (32'd1 << IrqCaptureErr) | (32'd1 << IrqDfiErr));
+
+  // Every second request is granted in its last cycle
+  if (grant_held) begin
+    holding = 1'b1;
+    fork
+      begin
+        int unsigned counted = u_mc.requests[1];
+        while (holding) begin
+          wait_cycles(1);
+          if (phymstr_req !== 1'b1 && u_mc.requests[1] != counted) begin
+            counted = u_mc.requests[1];
+            u_mc.ack_mode[1] = (counted % 2 == 1) ? u_mc.AckLastCycle : u_mc.AckDelay;
+            if (counted % 2 == 1) held_windows++;
+          end
+        end
+      end
+    join_none
+  end
 
   u_phy.clear_worst();
   u_phy.monitor_enable = 1'b1;
+  u_phy.drift_turn = turn;
   for (int l = 0; l < NumLanes; l++) u_phy.set_drift(l, DriftPeriod, (l % 2 == 0) ? 1 : -1);
   u_phy.start_drift();
   set_tracking(1'b1);
-  $display("[tb] tracking: interval %0d, grant bound %0d, drift one tap per %0d cycles for %0d cycles", interval,
-           grant_bound, DriftPeriod, run_cycles);
+  $display("[tb] tracking: TRACK_INTERVAL %0d%s, TRACK_HYSTERESIS %0d, grant bound %0d, drift one tap per %0d cycles, %0d taps each way, for %0d cycles%s",
+           interval[23:0], set_interval ? "" : " (reset value)", hysteresis[3:0], grant_bound[15:0], DriftPeriod, turn,
+           run_cycles, grant_held ? ", every second grant held to the bound" : "");
 
   // Every tracking window: its length in the register and in the controller model
   start = cycles;
@@ -538,13 +570,14 @@ task automatic test_track_drift();
                           measured, last[15:0], TrackWindowLimit));
       end
       if ($test$plusargs("TRACK_VERBOSE")) print_track_state(seen_windows);
-      if (seen_windows % 8 == 0) begin
-        $display("[tb] cycle %0d: %0d tracking windows, drift %0d taps on lane 0, worst so far %0d/%0d/%0d/%0d",
-                 cycles, seen_windows, u_phy.drift_now(0), u_phy.worst[0], u_phy.worst[1], u_phy.worst[2],
-                 u_phy.worst[3]);
+      if (seen_windows % 4 == 0) begin
+        $display("[tb] cycle %0d: %0d tracking windows, drift %0d taps on lane 0 and %0d on lane 1, worst so far %0d/%0d/%0d/%0d",
+                 cycles, seen_windows, u_phy.drift_now(0), u_phy.drift_now(1), u_phy.worst[0], u_phy.worst[1],
+                 u_phy.worst[2], u_phy.worst[3]);
       end
     end
   end
+  holding = 1'b0;
   set_tracking(1'b0);
   u_phy.monitor_enable = 1'b0;
 
@@ -557,11 +590,12 @@ task automatic test_track_drift();
   end
   u_apb.read(RegTrackSkipCount, skips);
   u_apb.read(RegWinLenMax, longest);
-  $display("[tb] %s: worst deviation %0d taps (%0d sampled after each window), longest tracking window %0d cycles (controller) %0d (WIN_LEN_LAST), %0d windows, %0d skipped, drift %0d taps, WIN_LEN_MAX %0d",
+  $display("[tb] %s: worst deviation %0d taps (%0d sampled after each window), longest tracking window %0d cycles (controller) %0d (WIN_LEN_LAST), %0d windows, %0d granted in the last cycle, %0d skipped, WIN_LEN_MAX %0d",
            test_name, worst_total, worst_at_window, u_mc.win_len_max_kind[1], longest_read, u_mc.windows[1],
-           skips[15:0], u_phy.drift_now(0), longest[15:0]);
-  if (u_mc.windows[1] < run_cycles / interval - 2) begin
-    tb_fail($sformatf("%0d tracking windows in %0d cycles at an interval of %0d", u_mc.windows[1], run_cycles, interval));
+           held_windows, skips[15:0], longest[15:0]);
+  if (u_mc.windows[1] < run_cycles / interval[23:0] - 2) begin
+    tb_fail($sformatf("%0d tracking windows in %0d cycles at an interval of %0d", u_mc.windows[1], run_cycles,
+                      interval[23:0]));
   end
   if (u_mc.win_len_max_kind[1] >= TrackWindowLimit) begin
     tb_fail($sformatf("longest tracking window %0d cycles, limit %0d", u_mc.win_len_max_kind[1], TrackWindowLimit));
@@ -569,6 +603,8 @@ task automatic test_track_drift();
   if (skips[15:0] != 16'(u_mc.withdrawn[1])) begin
     tb_fail($sformatf("TRACK_SKIP_COUNT %0d, controller saw %0d withdrawn tracking requests", skips[15:0], u_mc.withdrawn[1]));
   end
+  if (u_mc.withdrawn[1] != 0) tb_fail($sformatf("%0d tracking requests withdrawn", u_mc.withdrawn[1]));
+  if (grant_held && held_windows == 0) tb_fail("no tracking grant was held to the bound");
   check_trained_modes();
   check_train_common();
 endtask
