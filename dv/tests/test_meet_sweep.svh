@@ -109,6 +109,10 @@ task automatic test_sweep_lane_join();
       tb_fail($sformatf("lane %0d joined %0d cycles into the %s sweep: result[0x%02h] changed from 0x%08h to 0x%08h",
                         lane, delay, kind, word_index, word_before, word_after));
     end
+    if (tlm_codes_seen[cls][lane].size() != 0) begin
+      tb_fail($sformatf("lane %0d joined %0d cycles into the %s sweep: its code took %0d trial values", lane, delay, kind,
+                        tlm_codes_seen[cls][lane].size()));
+    end
     if (code_after !== code_before) begin
       tb_fail($sformatf("lane %0d joined %0d cycles into the %s sweep: code changed from %0d to %0d", lane, delay,
                         kind, code_before, code_after));
