@@ -4,7 +4,7 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
-R8 came from the top-level tests and changed the design as stated.
+R12 came from the top-level tests and changed the design as stated.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -187,3 +187,38 @@ listed in the known issues.
        rises.
      - Assertion ``TypeStableWhileLow``; the port checks of every top-level
        test
+   * - R9
+     - Firmware's lane mask is written while a leveling or gate sweep runs.
+       The lane that joins is swept from that point on, takes trial codes,
+       and its result carries the transition state of an earlier sweep.
+     - Medium
+     - The edge unit takes the lane mask at the start of a sweep or
+       tracking pass and keeps it to the end. A new mask applies from the
+       next sweep.
+     - ``patedge_unit`` (mask written mid-sweep); ``top_sweep_lane_join``,
+       ``top_sweep_lane_join_gate``
+   * - R10
+     - Every training job writes the result words of all five lanes, so a
+       lane outside the mask, or lane 4 of a build without ECC, loses its
+       words (they become 0 or a stale result of the edge unit).
+     - Medium
+     - Open, listed in the known issues.
+     - ``top_wl_lane_words``, ``top_train_jobs_masked``,
+       ``top_train_jobs_masked_noecc``; the reference model checks the
+       words of every lane outside the mask after each training job
+   * - R11
+     - A command written in the cycle the tracking tick fires ends the same
+       idle wait. The command runs and the tick is dropped, so that
+       interval has no tracking pass.
+     - Medium
+     - Open, listed in the known issues.
+     - ``top_track_tick_with_cmd`` (the command at every offset from 0 to
+       100 cycles ahead of the tracking request)
+   * - R12
+     - At the reset values of ``TRACK_INTERVAL`` and ``TRACK_HYSTERESIS``
+       tracking cannot follow a drift of one tap per 40,000 cycles. The read
+       DQ and gate codes fall 7 and 6 taps behind the truth.
+     - High
+     - Open, listed in the known issues.
+     - ``top_track_drift``, ``top_track_drift_grant_held`` at the reset
+       values, capture latency 24 and SETTLE 8
