@@ -540,9 +540,9 @@ Test                        Not run in                   Reason
                                                          block inside a tracking window.
 ==========================  ===========================  ==================================================
 
-In the builds without the ECC lane, the leveling tests that check the result
-RAM against the reference model run with ``+TLM_WAIVE_LANE_WORDS``, because of
-the known issue of the lane words (see the known issues). ``apb_map`` runs in
+In the builds without the ECC lane, the reference model checks after every
+training job that the words of lane 4, like those of any lane outside the mask,
+keep their values. ``apb_map`` runs in
 all four builds and checks that the registers of the missing lane and the
 patch window behave as the Register map section says.
 

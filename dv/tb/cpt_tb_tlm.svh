@@ -372,17 +372,14 @@ task automatic tlm_check(string what = "");
   // runs the ROM as it is, so this rule of the job is checked on its own.
   if (tlm_have_cmd) begin
     logic [31:0] mask = tlm_model.params[ParamLaneMask] & ((32'd1 << NumLanes) - 1);
-    bit waived = $test$plusargs("TLM_WAIVE_LANE_WORDS");
     for (int l = 0; l < MaxLanes; l++) begin
       int unsigned words[$];
       if (mask[l]) continue;
       tlm_lane_words(tlm_code, l, words);
       foreach (words[i]) begin
         if (tlm_after[words[i]] !== tlm_before[words[i]]) begin
-          string msg = $sformatf("%sresult[0x%02h] of lane %0d outside the mask 0x%02h changed from 0x%08h to 0x%08h",
-                                 tag, words[i], l, mask, tlm_before[words[i]], tlm_after[words[i]]);
-          if (waived) tb_note({msg, " (waived by +TLM_WAIVE_LANE_WORDS, a known issue)"});
-          else tb_fail(msg);
+          tb_fail($sformatf("%sresult[0x%02h] of lane %0d outside the mask 0x%02h changed from 0x%08h to 0x%08h", tag,
+                            words[i], l, mask, tlm_before[words[i]], tlm_after[words[i]]));
         end
       end
     end
