@@ -237,7 +237,7 @@ task automatic test_track_tick_with_cmd();
       track_at = track_rises[tracks];
     end
     command_first.push_back(update_at < track_at);
-    if ($test$plusargs("TICK_VERBOSE") || early % 10 == 0) begin
+    if ($test$plusargs("TICK_VERBOSE") || early % 10 == 0 || (command_first.size() > 1 && command_first[$] != command_first[$-1])) begin
       $display("[tb] %s: CMD at %0d, update request %0d, released %0d, tracking request %0d", what,
                written - (anchor + gap), update_at - (anchor + gap), update_end - (anchor + gap),
                track_at - (anchor + gap));
