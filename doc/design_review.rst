@@ -196,13 +196,15 @@ listed in the known issues.
        tracking pass and keeps it to the end. A new mask applies from the
        next sweep.
      - ``patedge_unit`` (mask written mid-sweep); ``top_sweep_lane_join``,
-       ``top_sweep_lane_join_gate``
+       ``top_sweep_lane_join_gate`` (the lane joins at the start and half
+       way)
    * - R10
      - Every training job writes the result words of all five lanes, so a
        lane outside the mask, or lane 4 of a build without ECC, loses its
        words (they become 0 or a stale result of the edge unit).
      - Medium
-     - Open, listed in the known issues.
+     - The microcode writes the lane and bit words of the lanes in the mask
+       only, the mask being the one the edge unit took for the sweep.
      - ``top_wl_lane_words``, ``top_train_jobs_masked``,
        ``top_train_jobs_masked_noecc``; the reference model checks the
        words of every lane outside the mask after each training job
@@ -211,9 +213,12 @@ listed in the known issues.
        idle wait. The command runs and the tick is dropped, so that
        interval has no tracking pass.
      - Medium
-     - Open, listed in the known issues.
-     - ``top_track_tick_with_cmd`` (the command at every offset from 0 to
-       100 cycles ahead of the tracking request)
+     - A WAITE takes the lowest-numbered pending event of its mask and
+       leaves the others pending, so the command runs first and the pass
+       follows at the next idle wait.
+     - ``top_meet_track_with_cmd``; ``top_track_tick_with_cmd``
+       (the command at every offset from 0 to 100 cycles ahead of the
+       tracking request)
    * - R12
      - At the reset values of ``TRACK_INTERVAL`` and ``TRACK_HYSTERESIS``
        tracking cannot follow a drift of one tap per 40,000 cycles. The read
