@@ -380,6 +380,9 @@ Test                             Case and figures
 ``top_train_jobs_corner``        In the corner run lane 0's read eyes and gate open at tap 0 and the
                                  last lane's read eyes at the last tap, and 16 flagged windows were
                                  centered from their clipped bounds.
+``top_train_jobs_masked``,       Full training of every lane, then commands 1 to 5 each with a
+``top_train_jobs_masked_noecc``  random partial lane mask. The reference model checks every job,
+                                 and the words of the lanes outside the mask keep their values.
 ``top_train_write_eye``,         Commands 1 to 4 with 16 bursts per point. The corner run
 ``top_train_write_eye_corner``   uses one burst per point and checks the flagged write eyes.
 ``top_track_grant_withheld``,    The controller withholds every tracking grant, or raises it in the
@@ -459,6 +462,20 @@ Test                        Stimulus and check
                             with correct results, and command 6 ends after it.
 ``meet_track_during_job``   Tracking ticks every 4,000 cycles during leveling. No tracking
                             request inside the job, and one within 400 cycles of its release.
+``meet_track_with_cmd``     ``CMD`` written in the cycle of the tracking tick, seen inside the
+                            block. The command's job runs first and the pass follows it.
+``track_tick_with_cmd``     Command 7 written 0 to 100 cycles ahead of the predicted tracking
+                            request, one offset per two intervals, each span against the
+                            reference model. Every interval gets its pass, a pass after the
+                            command follows its update window within 400 cycles, and the
+                            offsets split into one tracking-first and one command-first run.
+``sweep_lane_join``         The patch ``lane_join.s`` writes the edge unit's lane mask from
+                            ``PARAM15`` after ``SWEEP``, at once and half way through a leveling
+                            sweep (or a gate sweep with ``+JOIN=gate``). One lane outside
+                            ``PARAM7`` joins and the next lane leaves. The joining lane takes no
+                            trial code and its word and code keep their values, the leaving
+                            lane finds its new truth, and the next sweep with every lane in
+                            ``PARAM7`` finds the joining lane's new truth.
 ``meet_abort_idle``         ``CTRL.ABORT`` with no job. Failed job 0 with reason 5, one ABORT
                             error logged, no checker or fallback cause, command 6 runs after.
 ``meet_abort_swap``         ``CTRL.ABORT`` walked across the swap of a verified patch. The swap

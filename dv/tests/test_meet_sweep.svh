@@ -36,10 +36,12 @@ function automatic void set_join_truth(bit gate, int lane, int tap);
 endfunction
 
 // The patch rewrites the edge unit's lane mask from PARAM15, PARAM14 cycles after
-// SWEEP. One lane is left out of PARAM7 and joins through PARAM15, once at the start
-// of the sweep and once half way. Its result word and its code keep their values, and
-// the next sweep with the lane in PARAM7 finds the lane's new truth, not a transition
-// of the sweep it joined. +JOIN=gate runs the gate sweep, otherwise leveling.
+// SWEEP. One lane is left out of PARAM7 and joins through PARAM15, and the next lane
+// leaves, once at the start of the sweep and once half way. The joining lane takes no
+// trial code and its word and code keep their values, while the leaving lane finds its
+// new truth. The next sweep with every lane in PARAM7 finds the joining lane's new
+// truth, not a transition of the sweep it joined. +JOIN=gate runs the gate sweep,
+// otherwise leveling.
 task automatic test_sweep_lane_join();
   string kind = "level";
   bit gate;
@@ -48,6 +50,8 @@ task automatic test_sweep_lane_join();
   int unsigned word_index;
   int unsigned cls;
   int unsigned others;
+  int unsigned leaving;
+  int unsigned join_mask;
   int old_truth;
   longint took;
   longint sweep_cycles;
@@ -85,10 +89,12 @@ task automatic test_sweep_lane_join();
 
   lane = seed % NumLanes;
   others = lane_mask_all & ~(1 << lane);
+  leaving = (lane + 1) % NumLanes;
+  join_mask = lane_mask_all & ~(1 << leaving);
   word_index = (gate ? ResGate : ResWl) + lane;
   old_truth = join_truth(gate, lane);
-  $display("[tb] %s: %s sweep, lane %0d joins, truth %0d, sweep about %0d cycles", test_name, kind, lane, old_truth,
-           sweep_cycles);
+  $display("[tb] %s: %s sweep, lane %0d joins and lane %0d leaves, truth %0d, sweep about %0d cycles", test_name, kind,
+           lane, leaving, old_truth, sweep_cycles);
 
   for (int run = 0; run < 2; run++) begin
     int unsigned delay = (run == 0) ? 0 : int'(sweep_cycles / 2);
@@ -99,8 +105,9 @@ task automatic test_sweep_lane_join();
     // A new truth for each run, below the half-way tap, so that a lane that joined
     // half way would find its transition behind it
     set_join_truth(gate, lane, ((old_truth > 22) ? 20 : 30) - 6 * run);
+    set_join_truth(gate, leaving, 40 + 3 * run);
     read_result(word_index, word_before);
-    masked_job(job, others, lane_mask_all, delay, 400000, took, done);
+    masked_job(job, others, join_mask, delay, 400000, took, done);
     read_result(word_index, word_after);
     code_after = 6'(tlm_port(cls, lane));
     $display("[tb] %s: joined %0d cycles after SWEEP, truth %0d, lane %0d word 0x%08h before, 0x%08h after, code %0d then %0d, %0d code changes at the port",

@@ -1,7 +1,8 @@
 ; Lane join: the edge unit's lane mask is written again from PARAM15 after
 ; SWEEP and before the sweep's wait, PARAM14 cycles into the sweep. Leveling
 ; and gate sweeps are both redirected. The leveling check takes its mask from
-; PARAM7, so a lane that joined is judged as outside the job's mask.
+; PARAM7, so a lane that joined is judged as outside the job's mask and a
+; lane that left as inside it.
 
 .include "abi.inc"
 
@@ -29,7 +30,11 @@ p_wl_join:
     movw edge.lane_mask, r3
     jmp wl_wait
 
+; The sweep has ended, so the mask written here only trims PARAM7 to the
+; lanes of the build
 p_wl_check:
+    li r1, LANE_MASK_ALL
+    movw edge.lane_mask, r1
     movr r8, edge.lane_mask
     movr r1, regs.param7
     and r8, r8, r1
