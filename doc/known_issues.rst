@@ -45,21 +45,21 @@ Control-flow checking
 Top-level tests
 ---------------
 
-* ``top_wl_lane_words`` fails: every training job writes the result words of
-  all five lanes, so a lane outside the mask, or lane 4 of a build without
-  ECC, gets its words overwritten (with 0) where the microcode document says
-  they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
-  with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
 * ``top_swap_back_to_back_track`` fails: with tracking enabled, the test
   expects no window request and the DRAM out of MPR mode right after each
   job, but the tracking pass that was pending during the job is now taken at
   the idle wait that follows it, so its window is open when the test looks.
   The test's expectation predates the rule that a request waits for a queued
   release.
-* At the reset values of ``TRACK_INTERVAL`` (40,000) and
-  ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
-  40,000 cycles. ``top_track_drift`` programs an interval of 10,000 and says
-  so.
+* ``top_track_drift`` and ``top_track_drift_grant_held`` fail: at the reset
+  values of ``TRACK_INTERVAL`` (40,000) and ``TRACK_HYSTERESIS`` (2) tracking
+  cannot follow a drift of one tap per 40,000 cycles, and the read DQ and gate
+  codes fall 7 and 6 taps behind the truth. ``top_track_drift_interval``
+  programs an interval of 10,000 and stays within 2 taps.
+* The reference model does not model the lane mask of a sweep. It takes the
+  edge unit's results from the words the job leaves in the result RAM, so the
+  words of a lane inside the mask are checked against the rank model's truth
+  by the tests, not by the model.
 * The PHY model reports any code change while a burst waits for its capture,
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
@@ -75,11 +75,6 @@ Design
   controller with no settling time. Holding setting writes while a release is
   at the head of the command queue would close this, but risks a deadlock
   with a write queued behind it, and is not done.
-* A lane that is masked when a leveling or gate sweep starts and unmasked
-  while it runs is not cleared by that sweep, so its result can carry the
-  transition state of an earlier sweep.
-* A tracking tick and a command that end the same idle wait run the command,
-  and that tick is lost until the next interval.
 * The ROM holds 2,035 of its 2,048 words, so a larger ROM routine must come
   from the patch overlay.
 * The unit test never sends a descriptor in the cycle the descriptor queue
