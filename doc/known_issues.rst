@@ -51,9 +51,13 @@ Top-level tests
   the idle wait that follows it, so its window is open when the test looks.
   The test's expectation predates the rule that a request waits for a queued
   release.
-* ``top_track_drift`` programs ``TRACK_INTERVAL`` 10,000 rather than the reset
-  value of 5,000, and no test of the list runs the drift with the controller
-  holding every second tracking grant to the bound.
+* No test of the list runs the drift with every second tracking interval
+  skipped. ``top_track_drift_grant_held`` grants every second request late,
+  in the last cycle before its bound, so every interval still has its pass.
+* The reference model does not model the lane mask of a sweep. It takes the
+  edge unit's results from the words the job leaves in the result RAM, so the
+  words of a lane inside the mask are checked against the rank model's truth
+  by the tests, not by the model.
 * The PHY model reports any code change while a burst waits for its capture,
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
