@@ -51,9 +51,6 @@ Top-level tests
   the idle wait that follows it, so its window is open when the test looks.
   The test's expectation predates the rule that a request waits for a queued
   release.
-* No test of the list runs the drift with every second tracking interval
-  skipped. ``top_track_drift_grant_held`` grants every second request late,
-  in the last cycle before its bound, so every interval still has its pass.
 * The reference model does not model the lane mask of a sweep. It takes the
   edge unit's results from the words the job leaves in the result RAM, so the
   words of a lane inside the mask are checked against the rank model's truth

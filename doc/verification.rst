@@ -372,8 +372,11 @@ tracking request only in the last cycle before its bound (96 of 192) and
 measured the same, and ``top_track_drift_interval`` (interval 10,000, 480,000
 cycles) stayed within 2 taps over 48 windows. The tracking probes use each
 bit's own offset, half its trained read window, so a bit with a wide eye
-follows as closely as one with a narrow eye. No test of the list runs the
-drift with every second interval skipped.
+follows as closely as one with a narrow eye. In
+``top_track_drift_grant_skipped`` the controller raises every second grant in
+the cycle the request falls, so 96 of 192 intervals were skipped, and the
+worst deviation was again 2 taps. The same run at an interval of 20,000 ended
+7 taps behind.
 
 The other tests of the group check the following cases.
 

@@ -483,10 +483,13 @@ endfunction
 // DRIFT_TURN taps one way and back, even lanes upward first and odd lanes downward
 // first, and the write path does not drift. TRACK_INTERVAL and TRACK_HYSTERESIS keep
 // their reset values unless +TRACK_INTERVAL is given. With +GRANT_HELD the controller
-// grants every second tracking request only in the last cycle before its bound.
+// grants every second tracking request only in the last cycle before its bound, and
+// with +GRANT_SKIPPED it raises that grant in the cycle the request falls, so every
+// second interval is skipped.
 task automatic test_track_drift();
   bit ok;
-  bit grant_held = $test$plusargs("GRANT_HELD");
+  bit grant_skipped = $test$plusargs("GRANT_SKIPPED");
+  bit grant_held = $test$plusargs("GRANT_HELD") || grant_skipped;
   bit holding = 1'b0;
   bit set_interval;
   logic [31:0] word;
@@ -532,7 +535,8 @@ task automatic test_track_drift();
           wait_cycles(1);
           if (phymstr_req !== 1'b1 && u_mc.requests[1] != counted) begin
             counted = u_mc.requests[1];
-            u_mc.ack_mode[1] = (counted % 2 == 1) ? u_mc.AckLastCycle : u_mc.AckDelay;
+            u_mc.ack_mode[1] = (counted % 2 == 0) ? u_mc.AckDelay :
+                               grant_skipped ? u_mc.AckAtBound : u_mc.AckLastCycle;
             if (counted % 2 == 1) held_windows++;
           end
         end
@@ -548,7 +552,8 @@ task automatic test_track_drift();
   set_tracking(1'b1);
   $display("[tb] tracking: TRACK_INTERVAL %0d%s, TRACK_HYSTERESIS %0d, grant bound %0d, drift one tap per %0d cycles, %0d taps each way, for %0d cycles%s",
            interval[23:0], set_interval ? "" : " (reset value)", hysteresis[3:0], grant_bound[15:0], DriftPeriod, turn,
-           run_cycles, grant_held ? ", every second grant held to the bound" : "");
+           run_cycles, grant_skipped ? ", every second interval skipped" :
+                       grant_held ? ", every second grant held to the bound" : "");
 
   // Every tracking window: its length in the register and in the controller model
   start = cycles;
@@ -590,10 +595,10 @@ task automatic test_track_drift();
   end
   u_apb.read(RegTrackSkipCount, skips);
   u_apb.read(RegWinLenMax, longest);
-  $display("[tb] %s: worst deviation %0d taps (%0d sampled after each window), longest tracking window %0d cycles (controller) %0d (WIN_LEN_LAST), %0d windows, %0d granted in the last cycle, %0d skipped, WIN_LEN_MAX %0d",
+  $display("[tb] %s: worst deviation %0d taps (%0d sampled after each window), longest tracking window %0d cycles (controller) %0d (WIN_LEN_LAST), %0d windows, %0d held to the bound, %0d skipped, WIN_LEN_MAX %0d",
            test_name, worst_total, worst_at_window, u_mc.win_len_max_kind[1], longest_read, u_mc.windows[1],
            held_windows, skips[15:0], longest[15:0]);
-  if (u_mc.windows[1] < run_cycles / interval[23:0] - 2) begin
+  if (u_mc.windows[1] < run_cycles / interval[23:0] / (grant_skipped ? 2 : 1) - 2) begin
     tb_fail($sformatf("%0d tracking windows in %0d cycles at an interval of %0d", u_mc.windows[1], run_cycles,
                       interval[23:0]));
   end
@@ -603,7 +608,12 @@ task automatic test_track_drift();
   if (skips[15:0] != 16'(u_mc.withdrawn[1])) begin
     tb_fail($sformatf("TRACK_SKIP_COUNT %0d, controller saw %0d withdrawn tracking requests", skips[15:0], u_mc.withdrawn[1]));
   end
-  if (u_mc.withdrawn[1] != 0) tb_fail($sformatf("%0d tracking requests withdrawn", u_mc.withdrawn[1]));
+  if (!grant_skipped && u_mc.withdrawn[1] != 0) begin
+    tb_fail($sformatf("%0d tracking requests withdrawn", u_mc.withdrawn[1]));
+  end
+  if (grant_skipped && u_mc.withdrawn[1] + 2 < held_windows) begin
+    tb_fail($sformatf("%0d tracking requests withdrawn, %0d set up to be skipped", u_mc.withdrawn[1], held_windows));
+  end
   if (grant_held && held_windows == 0) tb_fail("no tracking grant was held to the bound");
   check_trained_modes();
   check_train_common();
