@@ -375,8 +375,7 @@ bit's own offset, half its trained read window, so a bit with a wide eye
 follows as closely as one with a narrow eye. In
 ``top_track_drift_grant_skipped`` the controller raises every second grant in
 the cycle the request falls, so 96 of 192 intervals were skipped, and the
-worst deviation was again 2 taps. The same run at an interval of 20,000 ended
-7 taps behind.
+worst deviation was again 2 taps.
 
 The other tests of the group check the following cases.
 
