@@ -28,11 +28,12 @@ Checks not run
 Control-flow checking
 ---------------------
 
-* Of 6,025 PC, stack and word upsets that alter control flow in
-  ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
-  the 95% target, but three PC upsets are detected late (83 to 410 cycles)
-  and six are missed. In most of them the PC lands on a word of another block
-  at the same body position. A wrong CALL is caught only after the
+* Of 6,032 PC, stack and word upsets that alter control flow in
+  ``fault_campaign``, 99.8% are detected within ``CFC_TIMEOUT``, which meets
+  the 95% target, but three PC upsets are detected late (182 to 352 cycles)
+  and seven are missed. The verification document analyses the escapes of an
+  earlier ROM, in most of which the PC lands on a word of another block at
+  the same body position. The escapes of the current ROM were not analysed. A wrong CALL is caught only after the
   subroutine returns, and a wrong WAITE for an event that never comes hangs
   the sequencer undetected because the timer holds while waiting.
 * A RET of another block at the right body position, a jump or return within
