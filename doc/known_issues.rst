@@ -28,11 +28,12 @@ Checks not run
 Control-flow checking
 ---------------------
 
-* Of 6,025 PC, stack and word upsets that alter control flow in
-  ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
-  the 95% target, but three PC upsets are detected late (83 to 410 cycles)
-  and six are missed. In most of them the PC lands on a word of another block
-  at the same body position. A wrong CALL is caught only after the
+* Of 6,032 PC, stack and word upsets that alter control flow in
+  ``fault_campaign``, 99.8% are detected within ``CFC_TIMEOUT``, which meets
+  the 95% target, but three PC upsets are detected late (182 to 352 cycles)
+  and seven are missed. The verification document analyses the escapes of an
+  earlier ROM, in most of which the PC lands on a word of another block at
+  the same body position. The escapes of the current ROM were not analysed. A wrong CALL is caught only after the
   subroutine returns, and a wrong WAITE for an event that never comes hangs
   the sequencer undetected because the timer holds while waiting.
 * A RET of another block at the right body position, a jump or return within
@@ -45,15 +46,10 @@ Control-flow checking
 Top-level tests
 ---------------
 
-* ``top_wl_lane_words`` fails: every training job writes the result words of
-  all five lanes, so a lane outside the mask, or lane 4 of a build without
-  ECC, gets its words overwritten (with 0) where the microcode document says
-  they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
-  with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
-* At the reset values of ``TRACK_INTERVAL`` (40,000) and
-  ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
-  40,000 cycles. ``top_track_drift`` programs an interval of 10,000 and says
-  so.
+* The reference model does not model the lane mask of a sweep. It takes the
+  edge unit's results from the words the job leaves in the result RAM, so the
+  words of a lane inside the mask are checked against the rank model's truth
+  by the tests, not by the model.
 * The PHY model reports any code change while a burst waits for its capture,
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
@@ -69,12 +65,7 @@ Design
   controller with no settling time. Holding setting writes while a release is
   at the head of the command queue would close this, but risks a deadlock
   with a write queued behind it, and is not done.
-* A lane that is masked when a leveling or gate sweep starts and unmasked
-  while it runs is not cleared by that sweep, so its result can carry the
-  transition state of an earlier sweep.
-* A tracking tick and a command that end the same idle wait run the command,
-  and that tick is lost until the next interval.
-* The ROM holds 2,035 of its 2,048 words, so a larger ROM routine must come
+* The ROM holds 1,982 of its 2,048 words, so a larger ROM routine must come
   from the patch overlay.
 * The unit test never sends a descriptor in the cycle the descriptor queue
   times out, so the head copy of the queue is not exercised for that case.

@@ -339,11 +339,11 @@ test list. Every full-training run uses the reset timing registers (``T_REFI``
 ============================  ============================  ===================  ========================
 Target                        Test                          Measured             Result
 ============================  ============================  ===================  ========================
-Full training of five lanes   ``top_train_full`` (16        200,168 cycles from  Met, every result
+Full training of five lanes   ``top_train_full`` (16        201,474 cycles from  Met, every result
 below 2,000,000 cycles        bursts, capture latency 24,   the ``CMD`` write    within tolerance
                               ``SETTLE`` 8)                 to the interrupt
-Same, four lanes              ``top_train_full_ecc_off``    199,999 cycles       Met
-Same, one burst per point     ``top_train_full_one_burst``  93,942 cycles        Met
+Same, four lanes              ``top_train_full_ecc_off``    201,129 cycles       Met
+Same, one burst per point     ``top_train_full_one_burst``  95,215 cycles        Met
 Trained centers within two    ``top_track_drift``           2 taps               Met
 taps under drift
 Tracking window below 200     ``top_track_drift``           190 cycles (189 in   Met
@@ -354,22 +354,28 @@ cycles at latency 24 and                                    ``WIN_LEN_LAST``)
 Burst k of a training group uses column 8k of ``TRAIN_ROW``, so the 16 reads
 of a write-eye point find the 16 bursts that its writes stored. In
 ``top_train_full`` the held modes lasted past ``T_REFI`` (write leveling
-5,428 cycles, MPR 4,324, VrefDQ training 6,447), the block issued 65
+5,479 cycles, MPR 4,324, VrefDQ training 6,447), the block issued 65
 refreshes, no refresh came in a held mode, and the longest gap between
-refreshes while the block owned the bus was 7,117 cycles against nine
+refreshes while the block owned the bus was 7,696 cycles against nine
 ``T_REFI`` (28,080). The controller model checked its first command after
 every release against the block's last REF, PRE, MRS, WR and RD.
 
-The drift test trains, then programs ``TRACK_INTERVAL`` 10,000 and leaves the
-other tracking registers at their reset values. Every lane's read DQS timing
-then drifts by one tap per 40,000 cycles (even lanes up, odd lanes down) for
-480,000 cycles. We compare the codes with the truth in every cycle outside a
-window, and again after each window. Probe codes inside a window are not
-compared. The worst deviation was 2 taps over 48 windows, none skipped. The
-tracking probes use each bit's own offset, half its trained read window, so a
-bit with a wide eye follows as closely as one with a narrow eye. A run at the
-reset ``TRACK_INTERVAL`` of 40,000 ended 11 taps behind, because with a
-hysteresis of 2 tracking cannot move one tap per interval.
+The drift test trains and leaves the tracking registers at their reset
+values (``TRACK_INTERVAL`` 5,000, ``TRACK_HYSTERESIS`` 2). Every lane's read
+DQS timing then drifts 8 taps one way and back at one tap per 40,000 cycles
+(even lanes up first, odd lanes down first) for 960,000 cycles. We compare
+the codes with the truth in every cycle outside a window, and again after
+each window. Probe codes inside a window are not compared. The worst
+deviation was 2 taps over 192 windows, and the longest window 190 cycles.
+``top_track_drift_grant_held`` has the controller grant every second
+tracking request only in the last cycle before its bound (96 of 192) and
+measured the same, and ``top_track_drift_interval`` (interval 10,000, 480,000
+cycles) stayed within 2 taps over 48 windows. The tracking probes use each
+bit's own offset, half its trained read window, so a bit with a wide eye
+follows as closely as one with a narrow eye. In
+``top_track_drift_grant_skipped`` the controller raises every second grant in
+the cycle the request falls, so 96 of 192 intervals were skipped, and the
+worst deviation was again 2 taps.
 
 The other tests of the group check the following cases.
 
@@ -380,6 +386,9 @@ Test                             Case and figures
 ``top_train_jobs_corner``        In the corner run lane 0's read eyes and gate open at tap 0 and the
                                  last lane's read eyes at the last tap, and 16 flagged windows were
                                  centered from their clipped bounds.
+``top_train_jobs_masked``,       Full training of every lane, then commands 1 to 5 each with a
+``top_train_jobs_masked_noecc``  random partial lane mask. The reference model checks every job,
+                                 and the words of the lanes outside the mask keep their values.
 ``top_train_write_eye``,         Commands 1 to 4 with 16 bursts per point. The corner run
 ``top_train_write_eye_corner``   uses one burst per point and checks the flagged write eyes.
 ``top_track_grant_withheld``,    The controller withholds every tracking grant, or raises it in the
@@ -459,6 +468,20 @@ Test                        Stimulus and check
                             with correct results, and command 6 ends after it.
 ``meet_track_during_job``   Tracking ticks every 4,000 cycles during leveling. No tracking
                             request inside the job, and one within 400 cycles of its release.
+``meet_track_with_cmd``     ``CMD`` written in the cycle of the tracking tick, seen inside the
+                            block. The command's job runs first and the pass follows it.
+``track_tick_with_cmd``     Command 7 written 0 to 100 cycles ahead of the predicted tracking
+                            request, one offset per two intervals, each span against the
+                            reference model. Every interval gets its pass, a pass after the
+                            command follows its update window within 400 cycles, and the
+                            offsets split into one tracking-first and one command-first run.
+``sweep_lane_join``         The patch ``lane_join.s`` writes the edge unit's lane mask from
+                            ``PARAM15`` after ``SWEEP``, at once and half way through a leveling
+                            sweep (or a gate sweep with ``+JOIN=gate``). One lane outside
+                            ``PARAM7`` joins and the next lane leaves. The joining lane takes no
+                            trial code and its word and code keep their values, the leaving
+                            lane finds its new truth, and the next sweep with every lane in
+                            ``PARAM7`` finds the joining lane's new truth.
 ``meet_abort_idle``         ``CTRL.ABORT`` with no job. Failed job 0 with reason 5, one ABORT
                             error logged, no checker or fallback cause, command 6 runs after.
 ``meet_abort_swap``         ``CTRL.ABORT`` walked across the swap of a verified patch. The swap
@@ -540,9 +563,9 @@ Test                        Not run in                   Reason
                                                          block inside a tracking window.
 ==========================  ===========================  ==================================================
 
-In the builds without the ECC lane, the leveling tests that check the result
-RAM against the reference model run with ``+TLM_WAIVE_LANE_WORDS``, because of
-the known issue of the lane words (see the known issues). ``apb_map`` runs in
+In the builds without the ECC lane, the reference model checks after every
+training job that the words of lane 4, like those of any lane outside the mask,
+keep their values. ``apb_map`` runs in
 all four builds and checks that the registers of the missing lane and the
 patch window behave as the Register map section says.
 

@@ -320,6 +320,7 @@ module tb
   `include "test_swap.svh"
   `include "test_recovery.svh"
   `include "test_release.svh"
+  `include "test_meet_sweep.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -359,6 +360,7 @@ module tb
       "meet_result_drain": test_meet_result_drain();
       "meet_cmd_during_job": test_meet_cmd_during_job();
       "meet_track_during_job": test_meet_track_during_job();
+      "meet_track_with_cmd": test_meet_track_with_cmd();
       "meet_abort_idle": test_meet_abort_idle();
       "meet_abort_swap": test_meet_abort_swap();
       "meet_irq_clear": test_meet_irq_clear();
@@ -370,6 +372,9 @@ module tb
       "train_jobs": test_train_jobs(JobReadEye);
       "train_write_eye": test_train_jobs(JobWriteEye);
       "track_drift": test_track_drift();
+      "track_tick_with_cmd": test_track_tick_with_cmd();
+      "sweep_lane_join": test_sweep_lane_join();
+      "train_jobs_masked": test_train_jobs_masked();
       "track_grant_withheld": test_track_grant("withhold");
       "track_grant_at_bound": test_track_grant("at_bound");
       "refresh_hold_overrun": test_refresh_hold_overrun();

@@ -690,8 +690,9 @@ package cpt_tlm_pkg;
           return 1'b1;
         end
         if (ready == 0) return 1'b0;
-        events_taken = ready;
-        events_pending &= ~wait_mask;
+        // The wait takes the lowest-numbered ready event, the others stay pending
+        events_taken = ready & (~ready + 8'd1);
+        events_pending &= ~events_taken;
         waiting = 1'b0;
         if (wait_idle) job_overlay = 1'b0;
         return 1'b1;
@@ -835,6 +836,12 @@ package cpt_tlm_pkg;
         OpTrack: begin
           need_bus("tracking pass");
           record(TxTrack, 0, 0);
+          // The edge unit writes MR3 around its probes when the entry word has bit 15
+          if (edge_cfg[EdgeIdxMprEntry][15]) begin
+            record(TxMrs, 3, 32'(edge_cfg[EdgeIdxMprEntry][13:0]));
+            record(TxMrs, 3, 32'(edge_cfg[EdgeIdxMprExit][13:0]));
+            mrs_count += 2;
+          end
           tracked = 1'b1;
           swept[PhyRdDq] = 1'b1;
           swept[PhyRdGate] = 1'b1;
