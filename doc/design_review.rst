@@ -206,8 +206,9 @@ listed in the known issues.
      - The microcode writes the lane and bit words of the lanes in the mask
        only, the mask being the one the edge unit took for the sweep.
      - ``top_wl_lane_words``, ``top_train_jobs_masked``,
-       ``top_train_jobs_masked_noecc``; the reference model checks the
-       words of every lane outside the mask after each training job
+       ``top_train_jobs_masked_noecc``, ``top_train_full_ecc_off``; the
+       reference model checks the words of every lane outside the mask
+       after each training job it follows
    * - R11
      - A command written in the cycle the tracking tick fires ends the same
        idle wait. The command runs and the tick is dropped, so that
@@ -227,5 +228,6 @@ listed in the known issues.
      - ``TRACK_INTERVAL`` resets to 5,000, so a delay one tap behind moves
        within two passes, at most 20,000 cycles even when every second
        interval is skipped.
-     - ``top_track_drift``, ``top_track_drift_grant_held`` at the reset
-       values, capture latency 24 and SETTLE 8
+     - ``top_track_drift``, ``top_track_drift_grant_held``,
+       ``top_track_drift_grant_skipped`` at the reset values, capture latency
+       24 and SETTLE 8

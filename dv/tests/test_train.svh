@@ -379,12 +379,14 @@ task automatic train_full_run(output bit ok);
   longint took;
   bit seen;
   bit done;
+  tlm_expect_job(JobFull);
   train_command(JobFull, TrainBudget, took, seen);
   ok = seen;
   if (!seen) return;
   $display("[tb] %s: full training took %0d cycles from the command write to the interrupt (target below %0d)",
            test_name, took, TrainBudget);
   check_job_end(JobFull, StateDone, 0);
+  tlm_check("full training");
   check_wl_results(lane_mask_all);
   check_gate_results(lane_mask_all);
   check_read_results(lane_mask_all);
@@ -404,36 +406,44 @@ task automatic test_train_full();
   wait_cycles(2000);
 endtask
 
-// Commands 1 to last_job one at a time. With +CORNER, lane 0's eyes open at tap 0
-// and the last lane's at the last tap.
+// Commands 1 to last_job one at a time, each against the reference model. With
+// +CORNER, lane 0's eyes open at tap 0 and the last lane's at the last tap.
 task automatic test_train_jobs(int unsigned last_job);
   longint took;
   bit seen;
   bit done;
   train_bringup(1'b1);
+  tlm_expect_job(JobWl);
   train_command(JobWl, 400000, took, seen);
   if (!seen) return;
   $display("[tb] write leveling: %0d cycles", took);
   check_job_end(JobWl, StateDone, 0);
+  tlm_check("write leveling");
   check_wl_results(lane_mask_all);
 
+  tlm_expect_job(JobRg);
   train_command(JobRg, 400000, took, seen);
   if (!seen) return;
   $display("[tb] read gate: %0d cycles", took);
   check_job_end(JobRg, StateDone, 0);
+  tlm_check("read gate");
   check_gate_results(lane_mask_all);
 
+  tlm_expect_job(JobReadEye);
   train_command(JobReadEye, 1000000, took, seen);
   if (!seen) return;
   $display("[tb] read eye: %0d cycles", took);
   check_job_end(JobReadEye, StateDone, 0);
+  tlm_check("read eye");
   check_read_results(lane_mask_all);
 
   if (last_job >= JobWriteEye) begin
+    tlm_expect_job(JobWriteEye);
     train_command(JobWriteEye, 1000000, took, seen);
     if (!seen) return;
     $display("[tb] write eye: %0d cycles", took);
     check_job_end(JobWriteEye, StateDone, 0);
+    tlm_check("write eye");
     read_job_done(JobWriteEye, done);
     if (!done) return;
     check_write_results(lane_mask_all);
