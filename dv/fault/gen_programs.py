@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Random legal microcode programs for the fault-injection testbench."""
+"""Random legal microcode programs and patches for the fault-injection testbench."""
 
 import argparse
 import os
@@ -16,6 +16,7 @@ from ucode import cpt_asm  # noqa: E402
 SLOT_WORDS = 512
 DEFAULT_COUNT = 48
 DEFAULT_SEED = 0x5EED
+PATCH_TRIES = 8
 
 SCRATCH = [f"r{n}" for n in range(1, 8)]
 ALU_OPS = ["add", "sub", "and", "or", "xor", "min", "max"]
@@ -31,14 +32,16 @@ UNIT_WRITES = ["pat.threshold", "edge.bursts", "edge.start_tap"]
 class Writer:
     """Emits the source of one program from a seeded generator."""
 
-    def __init__(self, rng):
+    def __init__(self, rng, prefix=""):
         self.rng = rng
         self.lines = []
         self.labels = 0
+        self.prefix = prefix
+        self.hooks = []
 
     def label(self, stem):
         self.labels += 1
-        return f"{stem}_{self.labels}"
+        return f"{self.prefix}{stem}_{self.labels}"
 
     def emit(self, text):
         self.lines.append("    " + text)
@@ -72,6 +75,18 @@ class Writer:
             else:
                 self.emit(f"stat status, {0x100 | rng.randrange(1, 8):#x}")
 
+    # A labelled block of straight work that a patch can replace or enter
+    def hook(self):
+        name = self.label("hook")
+        self.place(name)
+        start = len(self.lines)
+        self.straight()
+        body = len(self.lines) - start
+        self.emit(f"jmp {name}_done")
+        self.place(f"{name}_done")
+        self.hooks.append((name, body))
+        return name
+
     def condition(self):
         rng = self.rng
         if rng.random() < 0.8:
@@ -84,6 +99,8 @@ class Writer:
         rng = self.rng
         choices = ["straight"] * 4 + ["if", "ifelse", "wait"] * 2
         choices += ["window", "sweep"]
+        if ctx.get("hooks", True):
+            choices += ["hook"]
         if depth < 2 and ctx["counters"]:
             choices += ["loop"] * 2
         if ctx["callees"]:
@@ -92,6 +109,8 @@ class Writer:
 
         if kind == "straight":
             self.straight()
+        elif kind == "hook":
+            self.hook()
         elif kind == "if":
             skip = self.label("skip")
             self.emit(f"br {self.condition()}, {skip}")
@@ -145,6 +164,12 @@ class Writer:
 
 
 def program_source(seed, index):
+    """Source of one program and the hooks a patch may take.
+
+    Recovery reports the failed attempt and runs the program again from the
+    start, as the ROM retries a job, so a run that falls back from a patch
+    can be followed to its end.
+    """
     rng = random.Random(seed)
     out = Writer(rng)
     leaves = [f"leaf_{k}" for k in range(rng.randint(1, 2))]
@@ -157,27 +182,77 @@ def program_source(seed, index):
             ".org 0x004",
             "recovery:",
             "    li r0, 0",
-            "    stat status, 0x300, end",
-            "    halt",
+            "    stat status, 0x300",
+            "    jmp main",
             ".protected end"]
 
-    # Main program, then two levels of subroutines
+    # Main program with two hooks at its top level, which every run passes
     out.place("main")
     out.emit("li r0, 0")
     for name in SCRATCH:
         out.emit(f"li {name}, {rng.randrange(1 << 16):#x}")
-    out.body(0, {"counters": ["lc0", "lc1"], "callees": subs}, 8, 14)
+    top = {"counters": ["lc0", "lc1"], "callees": subs}
+    first = out.hook()
+    out.body(0, top, 4, 7)
+    second = out.hook()
+    out.body(0, top, 4, 7)
     out.emit("stat status, 0x201, end")
     out.emit("halt")
+
+    # Subroutines begin with a block of their own, so a patch can replace
+    # the entry of a called routine
     for name in subs:
         out.place(name)
+        out.straight()
+        out.emit(f"jmp {name}_body")
+        out.place(f"{name}_body")
         out.body(1, {"counters": ["lc2"], "callees": leaves}, 2, 4)
         out.emit("ret")
     for name in leaves:
         out.place(name)
         out.body(1, {"counters": ["lc3"], "callees": []}, 1, 3)
         out.emit("ret")
-    return "\n".join(head + out.lines) + "\n"
+    source = "\n".join(head + out.lines) + "\n"
+    return source, {"top": [first, second], "hooks": out.hooks, "subs": subs}
+
+
+def patch_source(seed, index, shape):
+    """A patch of one program: a whole-block redirect of a top-level hook
+    whose overlay code calls an overlay routine, a mid-block redirect of the
+    other, and the entry block of one subroutine replaced."""
+    rng = random.Random(seed)
+    out = Writer(rng, prefix="p")
+    hooks = dict(shape["hooks"])
+    first, second = shape["top"]
+    if rng.random() < 0.5:
+        first, second = second, first
+    sub = rng.choice(shape["subs"])
+    ctx = {"counters": [], "callees": ["p_help"], "hooks": False}
+    lines = [f"; Patch of random program {index}, generator seed {seed:#x}",
+             f".redirect {first} -> p_whole",
+             f".redirect {sub} -> p_{sub}"]
+
+    out.place("p_whole")
+    out.body(1, ctx, 1, 3)
+    out.emit("call p_help")
+    out.emit(f"jmp {first}_done")
+
+    # The ROM executes the first words of the hook, the overlay the rest
+    if hooks[second] >= 1:
+        offset = rng.randint(1, hooks[second])
+        lines.append(f".redirect {second} + {offset} -> p_mid")
+        out.place("p_mid")
+        out.body(1, ctx, 1, 2)
+        out.emit(f"jmp {second}_done")
+
+    out.place(f"p_{sub}")
+    out.body(1, dict(ctx, callees=[]), 1, 2)
+    out.emit(f"jmp {sub}_body")
+
+    out.place("p_help")
+    out.straight()
+    out.emit("ret")
+    return "\n".join(lines + out.lines) + "\n"
 
 
 def assemble(path):
@@ -185,6 +260,34 @@ def assemble(path):
     rom = cpt_asm.RomImage(prog, cpt_asm.DEFAULT_SEED)
     cpt_asm.attach_words(prog, rom.words, 0)
     return prog, rom
+
+
+def assemble_patch(path, prog, rom):
+    symbols = {name: block.addr for name, block in prog.labels.items()}
+    patch_prog = cpt_asm.Program(str(path))
+    patch = cpt_asm.PatchImage(patch_prog, rom.words, symbols,
+                               (rom.prot_lo, rom.prot_hi),
+                               cpt_asm.DEFAULT_SEED + 1)
+    cpt_asm.attach_words(patch_prog, patch.image, cpt_asm.OVL_BASE)
+    return patch_prog, patch
+
+
+def make_patch(master, index, shape, prog, rom, out_dir):
+    """Draws patches until one assembles; the overlay block classes can
+    clash with the ROM's constants."""
+    for _ in range(PATCH_TRIES):
+        seed = master.randrange(1 << 32)
+        path = Path(out_dir) / f"patch_{index:03d}.s"
+        path.write_text(patch_source(seed, index, shape))
+        try:
+            patch_prog, patch = assemble_patch(path, prog, rom)
+        except cpt_asm.AsmError:
+            continue
+        note = f"Generated by dv/fault/gen_programs.py, seed {seed:#x}"
+        (Path(out_dir) / f"patch_{index:03d}.lst").write_text(
+            cpt_asm.listing(patch_prog, note))
+        return patch
+    return None
 
 
 def main(argv=None):
@@ -198,6 +301,7 @@ def main(argv=None):
     os.makedirs(args.out, exist_ok=True)
     master = random.Random(args.seed)
     packed, info = [], [args.count]
+    patches, patch_info = [], [args.count]
     index = 0
     tries = 0
     while index < args.count:
@@ -205,7 +309,7 @@ def main(argv=None):
         if tries > 20 * args.count:
             sys.exit("gen_programs: too many programs rejected")
         seed = master.randrange(1 << 32)
-        source = program_source(seed, index)
+        source, shape = program_source(seed, index)
         path = Path(args.out) / f"prog_{index:03d}.s"
         path.write_text(source)
         try:
@@ -213,21 +317,29 @@ def main(argv=None):
         except cpt_asm.AsmError as exc:
             sys.exit(f"gen_programs: program {index}: {exc}")
         used = max(b.addr + b.size for b in prog.blocks)
-        # Draw again when a program outgrows its slot
+        # Draw again when a program outgrows its slot or takes no patch
         if used > SLOT_WORDS:
+            continue
+        patch = make_patch(master, index, shape, prog, rom, args.out)
+        if patch is None:
             continue
         note = f"Generated by dv/fault/gen_programs.py, seed {seed:#x}"
         (Path(args.out) / f"prog_{index:03d}.lst").write_text(
             cpt_asm.listing(prog, note))
         packed.extend(rom.words[:SLOT_WORDS])
         info.append(rom.longest)
+        patches.extend(patch.phex(1))
+        patch_info.append(patch.longest)
         index += 1
 
     note = f"Generated by dv/fault/gen_programs.py --seed {args.seed:#x}"
     cpt_asm.write_hex(os.path.join(args.out, "programs.hex"), packed, note)
     cpt_asm.write_hex(os.path.join(args.out, "programs_info.hex"), info, note)
-    print(f"gen_programs: {args.count} programs in {args.out}, longest block "
-          f"{max(info[1:])} cycles")
+    cpt_asm.write_hex(os.path.join(args.out, "patches.hex"), patches, note)
+    cpt_asm.write_hex(os.path.join(args.out, "patches_info.hex"), patch_info,
+                      note)
+    print(f"gen_programs: {args.count} programs and patches in {args.out}, "
+          f"longest block {max(info[1:] + patch_info[1:])} cycles")
     return 0
 
 
