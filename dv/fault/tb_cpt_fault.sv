@@ -22,6 +22,7 @@ module tb_cpt_fault;
   localparam int unsigned LateWatch = 16384;
   localparam int unsigned RetryWatch = 16384;
   localparam int unsigned IdleHold = 16;
+  localparam int unsigned DefaultWaitLimit = 2048;
 
   // Progress record of the ROM jobs; a retry needs its job code committed
   localparam logic [ResAw-1:0] ProgressAddr = 8'hF0;
@@ -519,6 +520,7 @@ module tb_cpt_fault;
   logic        [      31:0] gold_status;
   bit                       gold_ovl_fetched;
   int unsigned              timeout_bound;
+  int unsigned              wait_limit;
   bit                       is_rom_image;
   int unsigned              image_kind;
   string                    image_name;
@@ -626,7 +628,12 @@ module tb_cpt_fault;
     last_status = '0;
     status_seen = 1'b0;
     for (int a = 0; a < ResWords; a++) res_written[a] = 1'b0;
-    cfc_cfg = '{timeout: TimeoutW'(timeout_bound), retry_limit: 8'd3, err_limit: 8'd4};
+    cfc_cfg = '{
+        timeout: TimeoutW'(timeout_bound),
+        wait_limit: WaitW'(wait_limit),
+        retry_limit: 8'd3,
+        err_limit: 8'd4
+    };
     repeat (ResetCycles) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
@@ -1021,6 +1028,7 @@ module tb_cpt_fault;
   int unsigned n_retry_patched;
   int unsigned n_unrecorded;
   int unsigned n_record_bad;
+  int unsigned n_lost;
   int unsigned clean_runs;
   int unsigned clean_errors;
   int unsigned misses_listed;
@@ -1147,8 +1155,17 @@ module tb_cpt_fault;
     end
     if (out.fallback && out.retry_ovl)
       fail($sformatf("%s: overlay fetched after the fallback", where));
+    // With no job code committed the recovery goes back to idle. A job whose
+    // command was taken but that reported nothing before the error is lost.
     if (!out.job_recorded) begin
       n_unrecorded++;
+      if (out.retry_status != gold_status) begin
+        n_lost++;
+        $display("%s", $sformatf(
+                           {"[fault] note: %s: %s at cycle %0d before a job code was committed, ",
+                            "command lost (status %08h, clean run %08h)"}, where, class_label(
+                             out.detect_class), out.detect_cycle, out.retry_status, gold_status));
+      end
       return;
     end
     // The wrong path can pass a checkpoint before the error and commit a
@@ -1434,8 +1451,8 @@ module tb_cpt_fault;
         )
     );
     $display(
-        "[fault] CFC_TIMEOUT: longest block + %0d (ROM %0d), latency in cycles from divergence",
-        TimeoutMargin, LongestBlock + TimeoutMargin);
+        "[fault] CFC_TIMEOUT: longest block + %0d (ROM %0d), WAIT_LIMIT %0d, latency in cycles from divergence",
+        TimeoutMargin, LongestBlock + TimeoutMargin, wait_limit);
     $display("[fault] target population");
     $display("[fault] %s", header);
     for (int unsigned site = 0; site < NumTargetSites; site++) begin
@@ -1496,13 +1513,13 @@ module tb_cpt_fault;
     $display(
         "[fault] signature register: %0d overwritten before use, %0d never checked before the end",
         n_sreg_masked, n_sreg_none);
-    $display(
-        "%s",
-        $sformatf(
-            {"[fault] patched runs with an error: %0d fell back (%0d retried jobs ",
-             "finished on the ROM), %0d kept the patch (%0d finished), %0d before the ",
-             "job's progress record (no retry, back to idle), %0d with a record of the wrong path"},
-              n_fallback, n_retry_rom, n_kept_patch, n_retry_patched, n_unrecorded, n_record_bad));
+    $display("%s",
+             $sformatf(
+                 {"[fault] patched runs with an error: %0d fell back (%0d retried jobs ",
+                  "finished on the ROM), %0d kept the patch (%0d finished), %0d with no job code ",
+                  "committed (back to idle, %0d of them with the command lost), %0d with a record ",
+                  "of the wrong path"}, n_fallback, n_retry_rom, n_kept_patch, n_retry_patched,
+                   n_unrecorded, n_lost, n_record_bad));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1687,6 +1704,7 @@ module tb_cpt_fault;
     n_retry_patched = 0;
     n_unrecorded = 0;
     n_record_bad = 0;
+    n_lost = 0;
     n_sreg_masked = 0;
     n_sreg_none = 0;
     trace_index = '1;
@@ -1706,6 +1724,11 @@ module tb_cpt_fault;
     void'($value$plusargs("RUNS=%d", runs));
     void'($value$plusargs("IMAGES=%d", images));
     void'($value$plusargs("PER_SITE=%d", per_site));
+
+    // The stubs end every event wait within a few hundred cycles, so the
+    // bench programs WAIT_LIMIT far below its reset value
+    wait_limit = DefaultWaitLimit;
+    void'($value$plusargs("WAIT_LIMIT=%d", wait_limit));
     rng_state = seed == 0 ? 32'h1 : seed;
     prof = make_profile(1'b0, 4'd0);
     repeat (2) @(negedge clk);
