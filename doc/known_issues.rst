@@ -28,19 +28,31 @@ Checks not run
 Control-flow checking
 ---------------------
 
-* Of 6,025 PC, stack and word upsets that alter control flow in
-  ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
-  the 95% target, but three PC upsets are detected late (83 to 410 cycles)
-  and six are missed. In most of them the PC lands on a word of another block
-  at the same body position. A wrong CALL is caught only after the
-  subroutine returns, and a wrong WAITE for an event that never comes hangs
-  the sequencer undetected because the timer holds while waiting.
-* A RET of another block at the right body position, a jump or return within
-  one entry class and a call onto the recovery vector pass every check. The
-  microcode document names the class limit, the other two are not named
-  there.
-* The fault campaign injects no upsets into overlay code, redirects, loop
-  counters, flags, registers or the wait timer, and runs one seed.
+* Of 3,614 upsets of the target population that alter control flow in
+  ``fault_campaign``, ``fault_campaign_seed2`` and ``fault_campaign_seed3``,
+  3,607 (99.8%) are detected within ``CFC_TIMEOUT``, which meets the 95%
+  target. The seven misses are upsets of the hit bit of a taken redirect,
+  after which the replaced ROM code runs on a legal path that no check can
+  see. On its own the CAM result reaches 90.7% (68 of 75).
+* Upsets of the loop counters (82 that altered control flow), the registers
+  (42) and the WAITT timer (73) are never detected. A wrong count or branch
+  operand leads along edges that pass every check, and a stretched WAITT is a
+  legal wait during which the timeout holds. The event wait bound covers
+  WAITE only. ``doc/verification.rst`` gives the table.
+* A jump within one entry class passes every check, as the microcode
+  document says. A call whose target lands on the recovery vector passes
+  too, because vectors and subroutines share the constant zero. The
+  one-seed campaign before the patched runs saw both, and the tags do not
+  change them, because neither reaches a block-ending word of another
+  block. The present draws did not reach them.
+* An error after the idle wait has taken a command and before the job has
+  committed its progress record sends the recovery routine back to the idle
+  wait with no job code. The command is dropped and firmware gets no status
+  for it (38 runs of the campaign). The specification retries a job only from
+  a committed record and does not say what firmware sees in this case.
+* The campaign upsets neither the CAM's entries nor the state of the patch
+  manager, which the bench models, nor the sequencer's flags and pending
+  events.
 
 Top-level tests
 ---------------

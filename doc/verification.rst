@@ -138,21 +138,31 @@ Fault injection
 ---------------
 
 The fault campaign measures how well the control-flow checker catches
-single-bit upsets in the sequencer. Its testbench, ``dv/fault/tb_cpt_fault.sv``,
-holds only ``cpt_seq`` and ``cpt_cfc``, connected as in ``cpt_top``. A
-behavioral memory serves the ROM port with one cycle of read latency, the
-overlay port returns zero words and the redirect CAM never hits. The other
-units are deterministic stubs: unit registers answer with fixed data in the
-next cycle, the write buffer is always ready and answers reads after a fixed
-latency, the command port drops ready in a fixed pattern, a window request is
-answered after a fixed delay (every fourth one refused in some schedules),
-sweeps and groups end after fixed delays, and the command, tick and
-refresh-owed events come on a fixed schedule. Since nothing in the bench
-depends on chance once a schedule is drawn, a run with an upset is cycle for
-cycle the same as the run without it until the upset takes effect.
+single-bit upsets in the sequencer, in plain and in patched jobs. Its
+testbench, ``dv/fault/tb_cpt_fault.sv``, holds ``cpt_seq``, ``cpt_cfc`` and the
+redirect CAM ``cpt_patch_cam``, connected as in ``cpt_top``. Behavioral
+memories serve the ROM and overlay ports with one cycle of read latency. The
+other units are deterministic stubs: unit registers answer with fixed data in
+the next cycle, the command port drops ready in a fixed pattern, a window
+request is answered after a fixed delay (every fourth one refused in some
+schedules), sweeps and groups end after fixed delays, and the command, tick and
+refresh-owed events come on a fixed schedule. The result RAM is modelled as far
+as recovery needs it. A result write waits for the next checkpoint, an error
+drops the writes not yet committed, and a read returns the youngest write to
+its address. Since nothing in the bench depends on chance once a schedule is
+drawn, a run with an upset is cycle for cycle the same as the run without it
+until the upset takes effect.
 
-Programs and schedules
-~~~~~~~~~~~~~~~~~~~~~~
+The patch manager is not in the bench, so the bench does its part. While the
+block is held in reset it writes the patch's 16 entries into the shadow bank of
+the CAM and makes that bank the active one, and a patched run starts with
+redirects on, as after a swap. When the checker raises a control-flow error
+(class 1 to 8) while ``in_patched_o`` is set, the bench turns redirects off from
+the next cycle, which is the fallback the specification asks of the patch
+manager.
+
+Programs and patches
+~~~~~~~~~~~~~~~~~~~~
 
 Two kinds of program run in the bench. The ROM image of ``make ucode`` runs
 one command from its idle loop (codes 1 to 5 and 7, and code 6 followed by
@@ -162,36 +172,66 @@ wait. ``dv/fault/gen_programs.py`` writes 48 random programs (generator seed
 them into ``build/ucode/fault``. They hold straight-line ALU, unit-register and
 result-RAM work, if and if-else branches on flags and group results, counted
 loops up to two deep, calls two deep, timer and event waits, window requests
-with groups, and sweeps. Such a run ends at its HALT. Every run draws its own
-stub schedule from the seed given in ``+FAULT_SEED``.
+with groups, and sweeps. Such a run ends at its HALT. The recovery routine of
+a random program writes a failed status and starts the program again, so that
+a retried run can be followed to its end as a ROM job can.
 
-``CFC_TIMEOUT`` is programmed to the image's longest block, as the assembler
-reports it, plus 32 cycles. That gives 102 cycles for the ROM (``LongestBlock``
-of 70) and 44 to 52 cycles for the random programs.
+Every random program also gets a patch, which the same assembler builds
+against it. The generator gives each program hook blocks of straight-line
+work, two of them at the top level of its main routine, and starts every
+subroutine with a block of its own. The patch replaces one top-level hook
+whole with overlay code that calls an overlay routine, enters the other hook
+after a random number of its body words (a mid-block redirect), and replaces
+the entry block of one subroutine, so that a CALL from the ROM lands in the
+overlay. Its overlay code is drawn as the program's is, without loops. The ROM
+jobs take the patch ``dv/tests/cases/fault_wl_patch.s``. It replaces the entry
+and the sweep setup of the leveling routine, calls an overlay routine for the
+taps, and enters the result block after two body words. It runs with commands
+1 (leveling) and 5 (full training, which starts with leveling).
+
+The campaign draws its images in rounds of six: two ROM jobs, two random
+programs, one patched random program and one patched leveling job. Every run
+draws its own stub schedule from the seed given in ``+FAULT_SEED``.
+
+``CFC_TIMEOUT`` is programmed to the longest block of the image and its patch,
+as the assembler reports it, plus 32 cycles. That gives 102 cycles for the ROM
+(``LongestBlock`` of 70) and 44 to 47 cycles for the random programs.
+``WAIT_LIMIT`` is programmed to 2,048 cycles (``+WAIT_LIMIT`` changes it),
+because no event wait of the stubs lasts more than a few hundred cycles. The
+clean runs show that this raises no false error.
 
 Upsets
 ~~~~~~
 
-Each upset flips one bit for one cycle, at a cycle drawn over the whole
-fault-free run, so waits and stalls are hit as often as they occur. The
-testbench forces the flipped value in the second half of the cycle and
-releases it before the next edge. A register keeps the forced value until its
-next update, so this acts exactly like an upset of the flop.
+Each upset flips one bit for one cycle. The testbench forces the flipped value
+in the second half of the cycle and releases it before the next edge. A
+register keeps the forced value until its next update, so this acts exactly
+like an upset of the flop. The memory data and the CAM result are nets, so
+their force is held through the next rising edge instead. The target
+population of the specification is the first six sites. The other four show
+what the method does not cover.
 
-==================  ==========================================  ==========================
-Site                Signal                                      Bits
-==================  ==========================================  ==========================
-PC                  ``u_seq.u_fetch.fetch_pc_q``                12
-Call stack          ``u_seq.u_exec.u_stack.entries_q``          One of the live entries
-                                                                (below the call depth), 12
-Fetched word        The ROM data port of the sequencer (a net,  32
-                    forced through the next clock edge)
-Signature register  ``u_cfc.u_sig.sreg_q``                      16
-==================  ==========================================  ==========================
+==================  =====================================  ================================  =================
+Site                Signal                                 Cycle drawn from                  Bits
+==================  =====================================  ================================  =================
+PC                  ``u_seq.u_fetch.fetch_pc_q``           The whole run                     12
+Call stack          ``u_seq.u_exec.u_stack.entries_q``     Cycles with a live entry          12 of a live entry
+ROM word            ROM data port of the sequencer         The whole run                     32
+PC in overlay       ``u_seq.u_fetch.fetch_pc_q``           Cycles with an overlay address    12
+Overlay word        Overlay data port of the sequencer     Cycles that return overlay data   32
+CAM result          ``cam_result_i`` of the sequencer      Cycles in which the fetch         34 of the taken
+                                                           register takes a redirect         candidate
+Signature register  ``u_cfc.u_sig.sreg_q``                 The whole run                     16
+Loop counters       ``u_seq.u_exec.loops_q``               The whole run                     4 × 16
+Registers           ``u_seq.u_rf.regs_q``                  The whole run                     16 × 32
+Wait timer          ``u_seq.u_exec.timer_q``               Cycles with the timer running     24
+==================  =====================================  ================================  =================
 
-The assertions of ``cpt_cfc_sig`` (``PushClears`` and ``PopRestores`` fired)
-report an upset of ``sreg_q`` themselves, so the assertions of that instance
-are switched off during the runs with an upset there.
+A CAM result has a hit bit, a 9-bit overlay offset, an 8-bit block offset
+and a 16-bit source signature. The assertions of ``cpt_cfc_sig`` report an
+upset of ``sreg_q`` themselves, and ``LoopOneTracksCount`` of
+``cpt_seq_exec`` reports an upset of a loop counter, so the assertions of
+these instances are switched off during the runs with an upset there.
 
 Definitions
 ~~~~~~~~~~~
@@ -211,109 +251,151 @@ with that list in order.
   latency is the number of cycles from the divergence to the ``err_o``
   pulse, waits and stalls included. A detection is within the bound when the
   latency is at most ``CFC_TIMEOUT`` + 1, because ``err_o`` follows the
-  timeout by one cycle.
+  timeout by one cycle. A later detection counts as a miss.
+* A run with no detection is watched for 16,384 cycles past the divergence,
+  so that a late detection can be told from a miss.
 * After every detection the sequencer must raise ``cfc_exec.vector`` and its
-  next handed word must be the recovery vector (0x004). A run that does not
-  fails the test.
+  next handed word must be the recovery vector (0x004).
 * An upset of the signature register changes no fetched word. We count it as
   effective when the next block event after it reads the register (a SIGD,
-  which forms s, or a CALL, which pushes it). When a SIGS, RET or vector
-  overwrites the register first, or the program halts, the upset is counted
-  as overwritten or never checked. Its latency is taken from the upset.
+  which forms s, a CALL, which pushes it, or a tagged block end), or when it
+  is detected. Its latency is taken from the upset.
+* An escape is filed by the first header or block-end word on the wrong path
+  (for example "CALL of another block"). A run that stops handing words is a
+  stall or hang, and a CAM upset of the hit bit is a dropped redirect.
 
-A run with no detection is watched for 16,384 cycles past the divergence, so
-that a late detection can be told from a miss.
+In a patched run every detection is followed further. When the error is a
+control-flow class and the run had fetched from the overlay before it, with no
+job end between, the redirects must be off in the next cycle. They must stay on
+when the run had not fetched from the overlay. The retried job must then reach
+its end (the idle wait, held for 16 cycles, or the HALT) with no further error,
+with no overlay fetch after a fallback, and with the final status of the
+clean run. Two cases are counted and listed instead of checked. When the
+committed progress record holds no job code at the error, the ROM's recovery
+returns to idle and no retry is due. When the wrong path committed a record of
+another job before the error, the retry runs that job.
 
 Results
 ~~~~~~~
 
-Two tests of ``dv/tests/testlist`` run under ``make test``. ``fault_clean``
-runs 1,000 programs with no upset (371 ROM jobs and 629 random programs with
-their own schedules, 1,536,122 cycles in all) and passes when none raises an
-error and each finishes. ``fault_campaign`` draws 105 images (35 ROM jobs,
-five of each command, and 70 random program runs) and injects 25 upsets per
-site into each, into the call stack only in runs that make calls. Its
-fault-free runs are clean runs too. It passes only when at least 95% of the
-PC, stack and word upsets that alter control flow are detected within the
-bound and no clean run raises an error. A detection after the bound counts as
-a miss.
-The two take a few seconds and about half a minute in the simulator.
+Four tests of ``dv/tests/testlist`` run under ``make test`` and ``make top``.
+``fault_clean`` runs 1,000 programs with no upset and passes when none raises
+an error and each finishes. It ran 279 ROM jobs and 721 random programs, 403
+of the runs patched, in 1,487,761 cycles, and each patched run fetched from
+the overlay. ``fault_campaign``, ``fault_campaign_seed2`` and
+``fault_campaign_seed3`` run the campaign with seeds 1, 2 and 3. Each draws 36
+images and injects 12 upsets per site into each, where the site has a cycle
+to offer. Its fault-free runs are clean runs too. Each seed passes only when
+at least 95% of its target upsets that alter control flow are detected within
+the bound, every check of recovery, fallback and retry holds, and a patched
+run fell back at least once. The clean runs take about 15 seconds in the
+simulator and each seed about a minute.
 
-Measured with ``make test`` (``fault_campaign``, seed 1, ROM identifier
-0x1E2653C3):
+Measured with ``make top`` (the three campaign tests summed, ROM identifier
+0xF38C18D3, with the block-end tags and the event wait bound in the checker):
 
-=================  ========  =====  =======  ========  ====  ======  ======  ===========  =====
-Site               Injected  Held   Altered  In bound  Late  Missed  Rate    Worst in     Worst
-                                                                             bound
-=================  ========  =====  =======  ========  ====  ======  ======  ===========  =====
-PC                 2,625     1,084  2,348    2,339     3     6       99.6%   55           410
-Call stack         2,375     982    2,375    2,375     0     0       100%    2            2
-Fetched word       2,625     1,072  1,302    1,302     0     0       100%    1            1
-PC, stack, word    7,625     3,138  6,025    6,016     3     6       99.9%   55           410
-Signature reg.     2,625     1,114  2,180    2,180     0     0       100%    357          357
-=================  ========  =====  =======  ========  ====  ======  ======  ===========  =====
+==================  ========  =====  =======  ========  ====  ======  ======  ===========
+Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Worst in
+                                                                              bound
+==================  ========  =====  =======  ========  ====  ======  ======  ===========
+PC                  1,296     480    1,145    1,145     0     0       100%    52
+Call stack          1,188     443    1,188    1,188     0     0       100%    2
+ROM word            1,296     458    668      668       0     0       100%    1
+PC in overlay       432       108    318      318       0     0       100%    18
+Overlay word        432       106    220      220       0     0       100%    1
+CAM result          432       0      75       68        0     7       90.7%   2
+Target population   5,076     1,595  3,614    3,607     0     7       99.8%   52
+==================  ========  =====  =======  ========  ====  ======  ======  ===========
 
 "Held" counts upsets injected in a cycle in which the sequencer was waiting or
-stalled. Latencies are in cycles. For the signature register "Altered" counts
-the effective upsets and the latency runs from the upset, because the next
-check may come after a wait or a whole subroutine. Of its other 445 upsets,
-432 were overwritten before use and 13 were never checked before the end.
+stalled. Latencies are in cycles. Seeds 1, 2 and 3 gave 99.8%, 99.7% and
+99.9%. The classes raised were, for the PC, ENTER_EXIT 579, ILLEGAL 267,
+BLOCK_LEN 236 and SIGNATURE 63; for the call stack, ENTER_EXIT 814, ILLEGAL
+218 and SIGNATURE 156; for the PC in the overlay, ILLEGAL 152, ENTER_EXIT 97,
+BLOCK_LEN 53 and SIGNATURE 16; for the CAM result, BLOCK_LEN 42, ENTER_EXIT
+41, ILLEGAL 22 and SIGNATURE 5; and PARITY for every fetched word. A further
+42 CAM upsets raised an error without changing any handed word. A flipped
+block offset or source signature of a mid-block redirect does this, because
+the checker compares both at the redirect.
 
-The classes raised were, for the PC, ENTER_EXIT 1,235, ILLEGAL 588,
-BLOCK_LEN 317, SIGNATURE 200 and STACK 2; for the call stack, ENTER_EXIT
-1,419, ILLEGAL 549 and SIGNATURE 407; PARITY for every fetched word; and
-SIGNATURE for every signature-register upset. Every detection entered the
-recovery vector, and ``fault_clean`` saw no error in 1,000 runs.
+Every detection entered the recovery vector. Of the patched runs with an
+error, 1,922 fell back to the ROM, and 1,920 of them retried their job, which
+finished there with the clean run's status. The other 116 kept the patch,
+because the error came before the first overlay fetch or after the job's end,
+and 61 of them finished a retry. In 57 runs (two of them among the fallbacks)
+no job code was committed at the error, and in 38 of these the command was
+lost (see the known issues). No run committed a record of another job.
 
-The rate meets the 95% of the specification. Three PC upsets were detected
-late and six were missed, and these escapes are listed in the known issues. In seven of them the PC lands on a word of
-another block at the same distance from the block start, so the header order
-and the body count still hold, and in two a branch or call target flips:
+The escapes of the target population, summed over the three seeds, were
+measured once with the checker before the block-end tags and the event wait
+bound and once with them. The upsets drawn are the same in both.
 
-* A CALL of another block takes the place of the word. The wrong subroutine
-  is entered with cleared signature registers and passes every check, so the
-  error shows only at the block entry after its return. For example, in a
-  random program a flip of PC bit 7 at 0x0FD fetches the CALL at 0x07D, and
-  SIGNATURE comes 410 cycles later. The three late detections (83 to 410
-  cycles) are of this kind. A foreign SIGA followed by its block's CALL does
-  the same.
-* A WAITE of another block takes its place. When its event never comes (a
-  sweep or group that was never started, or a second command) the sequencer
-  hangs, and since the timer holds while waiting nothing is detected. Three
-  misses are of this kind, one of them in the ROM's idle loop. A WAITT in the
-  same place delays the detection by its wait, which does not count toward
-  the timeout.
-* The rest of the block comes from another block that ends in a RET at the
-  same position. The return restores the caller's signature, so nothing is
-  detected (one miss, in ROM job 1, where a flip of PC bit 3 at 0x237 fetches
-  0x23F).
-* A jump into a block of the same entry class passes, as the microcode
-  document says of jumps within one class. In a random program the loop head
-  and the block after its BLC share a class, so a flipped join jump skips the
-  loop (one miss).
-* A call whose target flips onto the recovery vector passes, because vectors
-  and subroutines share the class of constant zero (one miss).
+=========================================  ===============  ==============
+Escape class                               Missed / late    Missed / late
+                                           before           after
+=========================================  ===============  ==============
+CALL of another block                      0 / 2            0 / 0
+WAITE of another block                     1 / 1            0 / 0
+RET of another block                       3 / 0            0 / 0
+Other block end of another block           1 / 0            0 / 0
+Header word of another block               0 / 1            0 / 0
+Redirect dropped, ROM block runs           7 / 0            7 / 0
+All escapes                                12 / 4           7 / 0
+Rate                                       99.6%            99.8%
+=========================================  ===============  ==============
 
-Counted without waiting and stalled cycles, one of the three late detections
-(26 of its 83 cycles) would be within the bound.
+Before the tags, a wrong CALL and a WAITE of another block accounted for 4
+of the 16 escapes, that is 0.11% of the 3,614 upsets that altered control
+flow. A CALL of another block at the same body position enters another
+subroutine with cleared signature registers, so the error showed only at the
+block after its return (253 and 447 cycles late). A WAITE of another block
+waited for an event that came late (265 cycles) or never. All escapes before
+the tags came from PC upsets besides the dropped redirects. Eight of these
+nine landed on a block end of another block at the same body position, which
+the tag compare now catches at decode. The ninth fetched a header word of
+another block and was detected after a wait (56 cycles, 5 of them counted),
+and it now falls within the bound. The event wait bound raised no error in
+these runs, because the tag compare comes first.
+
+The seven escapes that remain are upsets of the hit bit of a taken redirect.
+The fetch then takes the replaced ROM block, or the rest of the entered ROM
+block, and that is a legal path with the same signatures, so no check can
+see it. The job finishes with the ROM's code.
+
+The second table shows the sites outside the target population, measured in
+the same runs.
+
+==================  ========  =====  =======  ========  ====  ======  ======  =======================================
+Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Escape class
+==================  ========  =====  =======  ========  ====  ======  ======  =======================================
+Signature register  1,296     446    1,089    1,089     0     0       100%    None (worst latency 256 from the upset)
+Loop counters       1,296     456    82       0         0     82      0%      Entry of a block that passes (82)
+Registers           1,296     459    42       0         0     42      0%      Entry of a block that passes (42)
+Wait timer          468       280    73       0         0     73      0%      Stall or hang, no wrong word (73)
+==================  ========  =====  =======  ========  ====  ======  ======  =======================================
+
+A flipped loop count or register sends the program down a path the program
+could take with other data, through edges that pass every check, so
+signatures cannot see it. A flipped bit of the WAITT timer stretches the wait
+to as much as 2\ :sup:`24` cycles. The wait is legal and the timeout holds
+while waiting, and the event wait bound does not apply to WAITT. Of the other
+upsets of the signature register, 197 were overwritten before use and 10 were
+never checked before the end. With the tags, 240 of its detections are
+BLOCK_LEN at the next tagged block end and the rest SIGNATURE.
 
 Limits of the campaign
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The bench runs without the patch manager, so the overlay, the redirect CAM and
-mid-block redirects see no upsets. The error inputs of the other units are
-tied off, and the stubs are not the real units, so a wait that the real engine
-would end with an error can hang in the bench. Only single-bit, single-cycle
-upsets of the four sites are injected, and no other sequencer state (loop
-counters, flags, the register file, the wait timer). One seed is run in ``make
-test``, and the figures depend on the programs drawn. A different draw of the
-random programs (the same generator with its random calls in another order)
-gave 3,997 of 4,008 (99.7%) on those programs, with 3 late detections and 8
-misses. Three of the misses were call-stack upsets, in which the return
-address lands on the header of a block of the same entry class. The testbench
-also builds and gives the same table under Verilator with ``--binary --timing
---assert``, with a warning for each forced register that it is driven from two
-processes.
+The error inputs of the other units are tied off, and the stubs are not the
+real units, so a wait that the real engine would end with an error can hang
+in the bench. The patch manager is modelled, not instantiated, so its own
+state sees no upsets, and the CAM's entry flops see none either (only its
+result). The idle-wait range of the checker is the ROM's in every run, which
+the random programs do not test, since they have no idle waits. Three seeds
+run in ``make test``, and the figures depend on the programs drawn. The
+testbench also builds under Verilator with ``--binary --timing --assert``,
+with a warning for each forced register that it is driven from two
+processes, and a short campaign of six images passes there.
 
 Training and drift targets
 --------------------------
