@@ -28,27 +28,29 @@ Checks not run
 Control-flow checking
 ---------------------
 
-* Of 3,614 upsets of the target population that alter control flow in
+* Of 4,073 upsets of the target population that alter control flow in
   ``fault_campaign``, ``fault_campaign_seed2`` and ``fault_campaign_seed3``,
-  3,607 (99.8%) are detected within ``CFC_TIMEOUT``, which meets the 95%
-  target. The seven misses are upsets of the hit bit of a taken redirect,
-  after which the replaced ROM code runs on a legal path that no check can
-  see. On its own the CAM result reaches 90.7% (68 of 75).
-* Upsets of the loop counters (82 that altered control flow), the registers
-  (42) and the WAITT timer (73) are never detected. A wrong count or branch
+  4,058 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
+  target. Nine misses are upsets of the hit bit of a taken redirect, after
+  which the replaced ROM code runs on a legal path that no check can see. On
+  its own that site reaches 89.2% (74 of 83). In the other six, four PC
+  upsets and two false CAM hits land on the entry of a block of the same
+  entry class.
+* Upsets of the loop counters (108 that altered control flow), the registers
+  (41) and the WAITT timer (46) are never detected. A wrong count or branch
   operand leads along edges that pass every check, and a stretched WAITT is a
   legal wait during which the timeout holds. The event wait bound covers
   WAITE only. ``doc/verification.rst`` gives the table.
 * A jump within one entry class passes every check, as the microcode
-  document says. A call whose target lands on the recovery vector passes
-  too, because vectors and subroutines share the constant zero. The
-  one-seed campaign before the patched runs saw both, and the tags do not
-  change them, because neither reaches a block-ending word of another
-  block. The present draws did not reach them.
+  document says, and the tags do not change it because it reaches no
+  block-ending word of another block. The same holds for a call whose target
+  lands on the recovery vector, because vectors and subroutines share the
+  constant zero. The one-seed campaign before the patched runs saw such a
+  call, and the present draws do not reach it.
 * An error after the idle wait has taken a command and before the job has
   committed its progress record sends the recovery routine back to the idle
   wait with no job code. The command is dropped and firmware gets no status
-  for it (38 runs of the campaign). The specification retries a job only from
+  for it (33 runs of the campaign). The specification retries a job only from
   a committed record and does not say what firmware sees in this case.
 * The campaign upsets neither the CAM's entries nor the state of the patch
   manager, which the bench models, nor the sequencer's flags and pending

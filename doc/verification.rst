@@ -172,9 +172,11 @@ wait. ``dv/fault/gen_programs.py`` writes 48 random programs (generator seed
 them into ``build/ucode/fault``. They hold straight-line ALU, unit-register and
 result-RAM work, if and if-else branches on flags and group results, counted
 loops up to two deep, calls two deep, timer and event waits, window requests
-with groups, and sweeps. Such a run ends at its HALT. The recovery routine of
-a random program writes a failed status and starts the program again, so that
-a retried run can be followed to its end as a ROM job can.
+with groups, and sweeps. Such a run ends at its HALT, which has a block of its
+own, so that the signature check of that block commits the final status. The
+recovery routine of a random program writes a failed status and starts the
+program again, so that a retried run can be followed to its end as a ROM job
+can.
 
 Every random program also gets a patch, which the same assembler builds
 against it. The generator gives each program hook blocks of straight-line
@@ -207,9 +209,10 @@ Each upset flips one bit for one cycle. The testbench forces the flipped value
 in the second half of the cycle and releases it before the next edge. A
 register keeps the forced value until its next update, so this acts exactly
 like an upset of the flop. The memory data and the CAM result are nets, so
-their force is held through the next rising edge instead. The target
-population of the specification is the first six sites. The other four show
-what the method does not cover.
+their force is held through the next rising edge instead. The first seven
+sites are the target population of the specification (the program counter,
+the call stack and the fetched words, with the overlay and the redirect). The
+other four show what the method does not cover.
 
 ==================  =====================================  ================================  =================
 Site                Signal                                 Cycle drawn from                  Bits
@@ -219,8 +222,10 @@ Call stack          ``u_seq.u_exec.u_stack.entries_q``     Cycles with a live en
 ROM word            ROM data port of the sequencer         The whole run                     32
 PC in overlay       ``u_seq.u_fetch.fetch_pc_q``           Cycles with an overlay address    12
 Overlay word        Overlay data port of the sequencer     Cycles that return overlay data   32
-CAM result          ``cam_result_i`` of the sequencer      Cycles in which the fetch         34 of the taken
+CAM redirect        ``cam_result_i`` of the sequencer      Cycles in which the fetch         34 of the taken
                                                            register takes a redirect         candidate
+CAM no hit          ``cam_result_i`` of the sequencer      Other cycles in which the fetch   Hit bit of the
+                                                           register takes a ROM address      taken candidate
 Signature register  ``u_cfc.u_sig.sreg_q``                 The whole run                     16
 Loop counters       ``u_seq.u_exec.loops_q``               The whole run                     4 × 16
 Registers           ``u_seq.u_rf.regs_q``                  The whole run                     16 × 32
@@ -228,7 +233,9 @@ Wait timer          ``u_seq.u_exec.timer_q``               Cycles with the timer
 ==================  =====================================  ================================  =================
 
 A CAM result has a hit bit, a 9-bit overlay offset, an 8-bit block offset
-and a 16-bit source signature. The assertions of ``cpt_cfc_sig`` report an
+and a 16-bit source signature. Both CAM sites are drawn in patched runs only.
+A set hit bit on a candidate that has no entry sends the fetch to overlay
+offset 0, because the other fields of such a result are 0. The assertions of ``cpt_cfc_sig`` report an
 upset of ``sreg_q`` themselves, and ``LoopOneTracksCount`` of
 ``cpt_seq_exec`` reports an upset of a loop counter, so the assertions of
 these instances are switched off during the runs with an upset there.
@@ -269,8 +276,8 @@ control-flow class and the run had fetched from the overlay before it, with no
 job end between, the redirects must be off in the next cycle. They must stay on
 when the run had not fetched from the overlay. The retried job must then reach
 its end (the idle wait, held for 16 cycles, or the HALT) with no further error,
-with no overlay fetch after a fallback, and with the final status of the
-clean run. Two cases are counted and listed instead of checked. When the
+with no overlay fetch after a fallback, and with the final committed status
+of the clean run. Two cases are counted and listed instead of checked. When the
 committed progress record holds no job code at the error, the ROM's recovery
 returns to idle and no retry is due. When the wrong path committed a record of
 another job before the error, the retry runs that job.
@@ -281,15 +288,15 @@ Results
 Four tests of ``dv/tests/testlist`` run under ``make test`` and ``make top``.
 ``fault_clean`` runs 1,000 programs with no upset and passes when none raises
 an error and each finishes. It ran 279 ROM jobs and 721 random programs, 403
-of the runs patched, in 1,487,761 cycles, and each patched run fetched from
+of the runs patched, in 1,492,087 cycles, and each patched run fetched from
 the overlay. ``fault_campaign``, ``fault_campaign_seed2`` and
 ``fault_campaign_seed3`` run the campaign with seeds 1, 2 and 3. Each draws 36
 images and injects 12 upsets per site into each, where the site has a cycle
 to offer. Its fault-free runs are clean runs too. Each seed passes only when
 at least 95% of its target upsets that alter control flow are detected within
 the bound, every check of recovery, fallback and retry holds, and a patched
-run fell back at least once. The clean runs take about 15 seconds in the
-simulator and each seed about a minute.
+run fell back at least once. The clean runs take 10 to 20 seconds in the
+simulator and each seed one to one and a half minutes.
 
 Measured with ``make top`` (the three campaign tests summed, ROM identifier
 0xF38C18D3, with the block-end tags and the event wait bound in the checker):
@@ -298,69 +305,75 @@ Measured with ``make top`` (the three campaign tests summed, ROM identifier
 Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Worst in
                                                                               bound
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
-PC                  1,296     480    1,145    1,145     0     0       100%    52
-Call stack          1,188     443    1,188    1,188     0     0       100%    2
-ROM word            1,296     458    668      668       0     0       100%    1
-PC in overlay       432       108    318      318       0     0       100%    18
-Overlay word        432       106    220      220       0     0       100%    1
-CAM result          432       0      75       68        0     7       90.7%   2
-Target population   5,076     1,595  3,614    3,607     0     7       99.8%   52
+PC                  1,296     435    1,140    1,136     0     4       99.6%   52
+Call stack          1,224     408    1,224    1,224     0     0       100%    2
+ROM word            1,296     442    691      691       0     0       100%    1
+PC in overlay       432       133    342      342       0     0       100%    14
+Overlay word        432       110    223      223       0     0       100%    1
+CAM redirect        432       0      83       74        0     9       89.2%   2
+CAM no hit          432       0      370      368       0     2       99.5%   2
+Target population   5,544     1,528  4,073    4,058     0     15      99.6%   52
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
 
 "Held" counts upsets injected in a cycle in which the sequencer was waiting or
-stalled. Latencies are in cycles. Seeds 1, 2 and 3 gave 99.8%, 99.7% and
-99.9%. The classes raised were, for the PC, ENTER_EXIT 579, ILLEGAL 267,
-BLOCK_LEN 236 and SIGNATURE 63; for the call stack, ENTER_EXIT 814, ILLEGAL
-218 and SIGNATURE 156; for the PC in the overlay, ILLEGAL 152, ENTER_EXIT 97,
-BLOCK_LEN 53 and SIGNATURE 16; for the CAM result, BLOCK_LEN 42, ENTER_EXIT
-41, ILLEGAL 22 and SIGNATURE 5; and PARITY for every fetched word. A further
-42 CAM upsets raised an error without changing any handed word. A flipped
-block offset or source signature of a mid-block redirect does this, because
-the checker compares both at the redirect.
+stalled. Latencies are in cycles. Seeds 1, 2 and 3 gave 99.7%, 99.6% and
+99.6%. The classes raised were, for the PC, ENTER_EXIT 580, ILLEGAL 261,
+BLOCK_LEN 229 and SIGNATURE 66; for the call stack, ENTER_EXIT 785, ILLEGAL
+261 and SIGNATURE 178; for the PC in the overlay, ILLEGAL 148, ENTER_EXIT 131,
+BLOCK_LEN 46 and SIGNATURE 17; for a taken redirect, BLOCK_LEN 53,
+ENTER_EXIT 43, ILLEGAL 23 and SIGNATURE 8; for a false hit, ENTER_EXIT 331
+and SIGNATURE 37; and PARITY for every fetched word. Of the errors at a taken
+redirect, 53 came without any change of the handed words. A flipped block
+offset or source signature of a mid-block redirect does this, because the
+checker compares both at the redirect.
 
 Every detection entered the recovery vector. Of the patched runs with an
-error, 1,922 fell back to the ROM, and 1,920 of them retried their job, which
-finished there with the clean run's status. The other 116 kept the patch,
+error, 2,351 fell back to the ROM, and 2,328 of them retried their job, which
+finished there with the clean run's status. The other 108 kept the patch,
 because the error came before the first overlay fetch or after the job's end,
-and 61 of them finished a retry. In 57 runs (two of them among the fallbacks)
-no job code was committed at the error, and in 38 of these the command was
+and 63 of them finished a retry. In 68 runs (23 of them among the fallbacks)
+no job code was committed at the error, and in 33 of these the command was
 lost (see the known issues). No run committed a record of another job.
 
-The escapes of the target population, summed over the three seeds, were
-measured once with the checker before the block-end tags and the event wait
-bound and once with them. The upsets drawn are the same in both.
+The escapes were measured once with the checker and assembler of the branch
+before the block-end tags and the event wait bound, and once with them, with
+the same testbench and the same upsets:
 
 =========================================  ===============  ==============
 Escape class                               Missed / late    Missed / late
                                            before           after
 =========================================  ===============  ==============
-CALL of another block                      0 / 2            0 / 0
-WAITE of another block                     1 / 1            0 / 0
-RET of another block                       3 / 0            0 / 0
+Entry of a block that passes               6 / 0            6 / 0
+WAITE of another block                     1 / 0            0 / 0
+RET of another block                       1 / 0            0 / 0
 Other block end of another block           1 / 0            0 / 0
 Header word of another block               0 / 1            0 / 0
-Redirect dropped, ROM block runs           7 / 0            7 / 0
-All escapes                                12 / 4           7 / 0
-Rate                                       99.6%            99.8%
+Redirect dropped, ROM block runs           9 / 0            9 / 0
+All escapes                                18 / 1           15 / 0
+Rate                                       99.5%            99.6%
 =========================================  ===============  ==============
 
-Before the tags, a wrong CALL and a WAITE of another block accounted for 4
-of the 16 escapes, that is 0.11% of the 3,614 upsets that altered control
-flow. A CALL of another block at the same body position enters another
-subroutine with cleared signature registers, so the error showed only at the
-block after its return (253 and 447 cycles late). A WAITE of another block
-waited for an event that came late (265 cycles) or never. All escapes before
-the tags came from PC upsets besides the dropped redirects. Eight of these
-nine landed on a block end of another block at the same body position, which
-the tag compare now catches at decode. The ninth fetched a header word of
-another block and was detected after a wait (56 cycles, 5 of them counted),
-and it now falls within the bound. The event wait bound raised no error in
-these runs, because the tag compare comes first.
+An earlier draw of the campaign (before the CAM no-hit site, 3,614 altered
+upsets) had 16 escapes before the tags. A CALL of another block at the same
+body position made two of them. It enters another subroutine with cleared
+signature registers, so the error showed only at the block after its return,
+253 and 447 cycles late. A WAITE of another block made two more, waiting for
+an event that came 265 cycles late or never. A wrong CALL and a foreign WAITE
+thus accounted for 4 of the 16 escapes, or 0.11% of the upsets that altered
+control flow, and in the draw above for 1 of 19. After the tags that earlier
+draw had 7 escapes, all of them dropped redirects. In both draws the tag
+compare catches every landing on a block end of another block at decode, and
+the event wait bound raised no error, because the tag compare comes first.
 
-The seven escapes that remain are upsets of the hit bit of a taken redirect.
-The fetch then takes the replaced ROM block, or the rest of the entered ROM
-block, and that is a legal path with the same signatures, so no check can
-see it. The job finishes with the ROM's code.
+Two classes remain. A PC upset (four) or a false hit (two) that lands on the
+entry of a block of the same entry class passes the signature check, as the
+microcode document says of jumps within one class, and the run goes on along
+legal edges. One of the false hits, in a leveling job, sent the CALL of the
+window-opening routine to overlay offset 0. That is the replacement of the
+leveling routine's entry, which is a subroutine entry too. An upset of the hit bit of a taken redirect (nine) fetches the
+replaced ROM block, or the rest of the entered ROM block, which is a legal
+path with the same signatures, so no check can see it. The job then finishes
+with the ROM's code.
 
 The second table shows the sites outside the target population, measured in
 the same runs.
@@ -368,20 +381,20 @@ the same runs.
 ==================  ========  =====  =======  ========  ====  ======  ======  =======================================
 Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Escape class
 ==================  ========  =====  =======  ========  ====  ======  ======  =======================================
-Signature register  1,296     446    1,089    1,089     0     0       100%    None (worst latency 256 from the upset)
-Loop counters       1,296     456    82       0         0     82      0%      Entry of a block that passes (82)
-Registers           1,296     459    42       0         0     42      0%      Entry of a block that passes (42)
-Wait timer          468       280    73       0         0     73      0%      Stall or hang, no wrong word (73)
+Signature register  1,296     427    1,094    1,094     0     0       100%    None (worst latency 414 from the upset)
+Loop counters       1,296     483    108      0         0     108     0%      Entry of a block that passes (108)
+Registers           1,296     434    41       0         0     41      0%      Entry of a block that passes (41)
+Wait timer          420       209    46       0         0     46      0%      Stall or hang, no wrong word (46)
 ==================  ========  =====  =======  ========  ====  ======  ======  =======================================
 
-A flipped loop count or register sends the program down a path the program
-could take with other data, through edges that pass every check, so
-signatures cannot see it. A flipped bit of the WAITT timer stretches the wait
-to as much as 2\ :sup:`24` cycles. The wait is legal and the timeout holds
-while waiting, and the event wait bound does not apply to WAITT. Of the other
-upsets of the signature register, 197 were overwritten before use and 10 were
-never checked before the end. With the tags, 240 of its detections are
-BLOCK_LEN at the next tagged block end and the rest SIGNATURE.
+A flipped loop count or register sends the program down a path that it could
+take with other data, through edges that pass every check, so signatures
+cannot see it. A flipped bit of the WAITT timer stretches the wait to as much
+as 2\ :sup:`24` cycles. The wait is legal, the timeout holds while waiting,
+and the event wait bound does not apply to WAITT. Of the other upsets of the
+signature register, 191 were overwritten before use and 11 were never checked
+before the end. With the tags, 287 of its detections are BLOCK_LEN at the
+next tagged block end and the rest SIGNATURE.
 
 Limits of the campaign
 ~~~~~~~~~~~~~~~~~~~~~~

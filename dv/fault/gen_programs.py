@@ -197,6 +197,10 @@ def program_source(seed, index):
     second = out.hook()
     out.body(0, top, 4, 7)
     out.emit("stat status, 0x201, end")
+    out.emit("jmp finish")
+
+    # The status is committed by the signature check of the next block
+    out.place("finish")
     out.emit("halt")
 
     # Subroutines begin with a block of their own, so a patch can replace

@@ -24,7 +24,7 @@ module tb_cpt_fault;
   localparam int unsigned IdleHold = 16;
   localparam int unsigned DefaultWaitLimit = 2048;
 
-  // Progress record of the ROM jobs; a retry needs its job code committed
+  // Progress record of the ROM jobs
   localparam logic [ResAw-1:0] ProgressAddr = 8'hF0;
   localparam int unsigned CamBits = $bits(cam_result_t);
 
@@ -35,12 +35,19 @@ module tb_cpt_fault;
   localparam int unsigned SiteOvlPc = 3;
   localparam int unsigned SiteOvlWord = 4;
   localparam int unsigned SiteCam = 5;
-  localparam int unsigned NumTargetSites = 6;
-  localparam int unsigned SiteSreg = 6;
-  localparam int unsigned SiteLoop = 7;
-  localparam int unsigned SiteReg = 8;
-  localparam int unsigned SiteTimer = 9;
-  localparam int unsigned NumSites = 10;
+  localparam int unsigned SiteCamMiss = 6;
+  localparam int unsigned NumTargetSites = 7;
+  localparam int unsigned SiteSreg = 7;
+  localparam int unsigned SiteLoop = 8;
+  localparam int unsigned SiteReg = 9;
+  localparam int unsigned SiteTimer = 10;
+  localparam int unsigned NumSites = 11;
+
+  // Next-PC candidates of the fetch stage, in the order of its CAM keys
+  localparam int unsigned CandSeq = 0;
+  localparam int unsigned CandTarget = 1;
+  localparam int unsigned CandReturn = 2;
+  localparam int unsigned CandVector = 3;
 
   // Image kinds
   localparam int unsigned KindRom = 0;
@@ -286,10 +293,10 @@ module tb_cpt_fault;
 
   logic        [     31:0] res_ram     [ResWords];
   bit                      res_written [ResWords];
+  wb_kind_e                pend_kind   [       $];
   logic        [ResAw-1:0] pend_addr   [       $];
   logic        [     31:0] pend_data   [       $];
   logic        [     31:0] last_status;
-  bit                      status_seen;
   int unsigned             rd_timer;
   profile_t                prof;
 
@@ -297,7 +304,7 @@ module tb_cpt_fault;
   // written read as a fixed pattern.
   function automatic logic [31:0] result_read(logic [ResAw-1:0] addr);
     for (int k = pend_addr.size() - 1; k >= 0; k--) begin
-      if (pend_addr[k] == addr) return pend_data[k];
+      if (pend_kind[k] == WbRam && pend_addr[k] == addr) return pend_data[k];
     end
     if (res_written[addr]) return res_ram[addr];
     return {16'hFA17, 16'(addr)};
@@ -307,6 +314,7 @@ module tb_cpt_fault;
     if (!rst_n) begin
       rd_timer  <= 0;
       wb_rd_rsp <= '0;
+      pend_kind.delete();
       pend_addr.delete();
       pend_data.delete();
     end else begin
@@ -319,26 +327,30 @@ module tb_cpt_fault;
         rd_timer <= prof.rd_latency;
       end
 
-      // Commit or drop, then take this cycle's write
+      // An error drops every uncommitted write, this cycle's included, and a
+      // checkpoint commits them all, as the write buffer does
+      if (wb_wr.valid && !err.valid && wb_wr.kind != WbIrq) begin
+        pend_kind.push_back(wb_wr.kind);
+        pend_addr.push_back(wb_wr.addr);
+        pend_data.push_back(wb_wr.data);
+      end
       if (err.valid) begin
+        pend_kind.delete();
         pend_addr.delete();
         pend_data.delete();
         rd_timer <= 0;
       end else if (chkpt) begin
         foreach (pend_addr[k]) begin
-          res_ram[pend_addr[k]] = pend_data[k];
-          res_written[pend_addr[k]] = 1'b1;
+          if (pend_kind[k] == WbStatus) begin
+            last_status = pend_data[k];
+          end else begin
+            res_ram[pend_addr[k]] = pend_data[k];
+            res_written[pend_addr[k]] = 1'b1;
+          end
         end
+        pend_kind.delete();
         pend_addr.delete();
         pend_data.delete();
-      end
-      if (wb_wr.valid && wb_wr.kind == WbRam) begin
-        pend_addr.push_back(wb_wr.addr);
-        pend_data.push_back(wb_wr.data);
-      end
-      if (wb_wr.valid && wb_wr.kind == WbStatus) begin
-        last_status = wb_wr.data;
-        status_seen = 1'b1;
       end
     end
   end
@@ -531,6 +543,8 @@ module tb_cpt_fault;
   int unsigned              cycles_ovl_word  [        $];
   int unsigned              cycles_cam       [        $];
   int unsigned              cycles_cam_cand  [        $];
+  int unsigned              cycles_miss      [        $];
+  int unsigned              cycles_miss_cand [        $];
   int unsigned              cycles_timer     [        $];
 
   // Errors and failures found by the checks of the testbench
@@ -626,7 +640,6 @@ module tb_cpt_fault;
     prof = run_profile;
     redirect_en = patched_run;
     last_status = '0;
-    status_seen = 1'b0;
     for (int a = 0; a < ResWords; a++) res_written[a] = 1'b0;
     cfc_cfg = '{
         timeout: TimeoutW'(timeout_bound),
@@ -639,22 +652,21 @@ module tb_cpt_fault;
     rst_n = 1'b1;
   endtask
 
-  // The candidate whose redirect the fetch register takes at the next edge,
-  // or NumCand when none does
-  function automatic int unsigned cam_taken();
-    logic [PcW-1:0] next_pc;
-    next_pc = u_seq.u_fetch.fetch_pc_d;
-    if (next_pc == u_seq.u_fetch.fetch_pc_q) return NumCand;
-    for (int unsigned i = 0; i < NumCand; i++) begin
-      if (cam_lookup[i].hit && next_pc == (OvlBase | PcW'(cam_lookup[i].ovl_offset))) return i;
-    end
+  // The candidate that the fetch register takes at the next edge, or
+  // NumCand when it holds
+  function automatic int unsigned fetch_candidate();
+    if (u_seq.u_fetch.vector_i) return CandVector;
+    if (u_seq.u_fetch.halt_i) return NumCand;
+    if (u_seq.u_fetch.redirect_i) return u_seq.u_fetch.redirect_ret_i ? CandReturn : CandTarget;
+    if (u_seq.u_fetch.refetch_i || u_seq.u_fetch.accept) return CandSeq;
     return NumCand;
   endfunction
 
   // Clean run: records the trace and checks that the program finishes without error
   task automatic golden_run(profile_t run_profile, output bit ok);
-    bit finished;
-    bit started;
+    bit          finished;
+    bit          started;
+    int unsigned taken;
     start_run(run_profile);
     started = 1'b0;
     gold_words = 0;
@@ -665,6 +677,8 @@ module tb_cpt_fault;
     cycles_ovl_word.delete();
     cycles_cam.delete();
     cycles_cam_cand.delete();
+    cycles_miss.delete();
+    cycles_miss_cand.delete();
     cycles_timer.delete();
     for (int unsigned c = 0; c < MaxCycles; c++) begin
       @(negedge clk);
@@ -680,9 +694,15 @@ module tb_cpt_fault;
       if (!finished && c > 0) begin
         if (in_overlay(u_seq.u_fetch.fetch_pc_q)) cycles_ovl_pc.push_back(c);
         if (ovl_en) cycles_ovl_word.push_back(c + 1);
-        if (cam_taken() < NumCand) begin
-          cycles_cam.push_back(c);
-          cycles_cam_cand.push_back(cam_taken());
+        taken = fetch_candidate();
+        if (patched_run && taken < NumCand && !in_overlay(u_seq.u_fetch.cand[taken])) begin
+          if (cam_lookup[taken].hit) begin
+            cycles_cam.push_back(c);
+            cycles_cam_cand.push_back(taken);
+          end else begin
+            cycles_miss.push_back(c);
+            cycles_miss_cand.push_back(taken);
+          end
         end
         if (u_seq.u_exec.timer_q != '0) cycles_timer.push_back(c);
       end
@@ -787,7 +807,7 @@ module tb_cpt_fault;
         #1;
         release u_seq.u_exec.timer_q;
       end
-      SiteCam: begin
+      SiteCam, SiteCamMiss: begin
         forced_cam = cam_bits ^ ((NumCand * CamBits)'(1) << (fault.select * CamBits + fault.bit_index));
         force cam_bits = forced_cam;
         #6;
@@ -1042,7 +1062,8 @@ module tb_cpt_fault;
       SiteWord: return "ROM word";
       SiteOvlPc: return "PC in overlay";
       SiteOvlWord: return "overlay word";
-      SiteCam: return "CAM result";
+      SiteCam: return "CAM redirect";
+      SiteCamMiss: return "CAM no hit";
       SiteSreg: return "signature reg";
       SiteLoop: return "loop counter";
       SiteReg: return "register";
@@ -1097,7 +1118,7 @@ module tb_cpt_fault;
       SitePc, SiteOvlPc: return PcW;
       SiteStack: return PcW;
       SiteWord, SiteOvlWord: return WordW;
-      SiteCam: return CamBits;
+      SiteCam, SiteCamMiss: return CamBits;
       SiteLoop: return NumLoops * LoopW;
       SiteReg: return NumRegs * 32;
       SiteTimer: return TimerW;
@@ -1259,8 +1280,11 @@ module tb_cpt_fault;
   endtask
 
   task automatic report_miss(profile_t run_profile, fault_t fault, outcome_t out);
-    if (misses_listed >= MaxMissesListed) return;
-    misses_listed++;
+    // Every miss of the target population is listed, the others up to a cap
+    if (fault.site >= NumTargetSites) begin
+      if (misses_listed >= MaxMissesListed) return;
+      misses_listed++;
+    end
     $display("%s", $sformatf(
                        {"[fault] undetected (injection %0d): %s job %0d, %s bit %0d at cycle %0d ",
                         "(golden pc %03h), diverged at %0d%s, %s at %03h"}, injection_index,
@@ -1278,7 +1302,8 @@ module tb_cpt_fault;
   endfunction
 
   // Injection cycles of a site: anywhere in the run, or where the site holds
-  // a live value (stack entries, overlay fetches, CAM hits, a running timer)
+  // a live value (stack entries, overlay fetches, fetches of a patched run
+  // through the CAM, a running timer)
   function automatic bit pick_cycle(int unsigned site, output int unsigned cycle,
                                     output int unsigned select);
     int unsigned pick;
@@ -1301,6 +1326,12 @@ module tb_cpt_fault;
         pick   = draw(cycles_cam.size());
         cycle  = cycles_cam[pick];
         select = cycles_cam_cand[pick];
+      end
+      SiteCamMiss: begin
+        if (cycles_miss.size() == 0) return 1'b0;
+        pick   = draw(cycles_miss.size());
+        cycle  = cycles_miss[pick];
+        select = cycles_miss_cand[pick];
       end
       SiteTimer: begin
         if (cycles_timer.size() == 0) return 1'b0;
@@ -1332,6 +1363,8 @@ module tb_cpt_fault;
         if (fault.cycle >= gold_end) continue;
         if (site == SiteStack) begin
           fault.bit_index = draw(32'(gold_depth[fault.cycle-1])) * PcW + draw(PcW);
+        end else if (site == SiteCamMiss) begin
+          fault.bit_index = CamBits - 1;
         end else begin
           fault.bit_index = draw(site_bits(site));
         end
