@@ -146,7 +146,7 @@ other units are deterministic stubs: unit registers answer with fixed data in
 the next cycle, the command port drops ready in a fixed pattern, a window
 request is answered after a fixed delay (every fourth one refused in some
 schedules), sweeps and groups end after fixed delays, and the command, tick and
-refresh-owed events come on a fixed schedule. The result RAM is modelled as far
+refresh-owed events come on a fixed schedule. The result RAM is modeled as far
 as recovery needs it. A result write waits for the next checkpoint, an error
 drops the writes not yet committed, and a read returns the youngest write to
 its address. Since nothing in the bench depends on chance once a schedule is
@@ -235,10 +235,12 @@ Wait timer          ``u_seq.u_exec.timer_q``               Cycles with the timer
 A CAM result has a hit bit, a 9-bit overlay offset, an 8-bit block offset
 and a 16-bit source signature. Both CAM sites are drawn in patched runs only.
 A set hit bit on a candidate that has no entry sends the fetch to overlay
-offset 0, because the other fields of such a result are 0. The assertions of ``cpt_cfc_sig`` report an
-upset of ``sreg_q`` themselves, and ``LoopOneTracksCount`` of
-``cpt_seq_exec`` reports an upset of a loop counter, so the assertions of
-these instances are switched off during the runs with an upset there.
+offset 0, because the other fields of such a result are 0.
+
+The assertions of ``cpt_cfc_sig`` report an upset of ``sreg_q`` themselves,
+and ``LoopOneTracksCount`` of ``cpt_seq_exec`` reports an upset of a loop
+counter, so the assertions of these two instances are switched off during the
+runs with an upset there.
 
 Definitions
 ~~~~~~~~~~~
@@ -265,8 +267,8 @@ with that list in order.
   next handed word must be the recovery vector (0x004).
 * An upset of the signature register changes no fetched word. We count it as
   effective when the next block event after it reads the register (a SIGD,
-  which forms s, a CALL, which pushes it, or a tagged block end), or when it
-  is detected. Its latency is taken from the upset.
+  which forms s, or a CALL, which pushes it), or when it is detected. Its
+  latency is taken from the upset.
 * An escape is filed by the first header or block-end word on the wrong path
   (for example "CALL of another block"). A run that stops handing words is a
   stall or hang, and a CAM upset of the hit bit is a dropped redirect.
@@ -401,7 +403,7 @@ Limits of the campaign
 
 The error inputs of the other units are tied off, and the stubs are not the
 real units, so a wait that the real engine would end with an error can hang
-in the bench. The patch manager is modelled, not instantiated, so its own
+in the bench. The patch manager is modeled, not instantiated, so its own
 state sees no upsets, and the CAM's entry flops see none either (only its
 result). The idle-wait range of the checker is the ROM's in every run, which
 the random programs do not test, since they have no idle waits. Three seeds

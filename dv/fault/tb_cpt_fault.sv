@@ -1372,10 +1372,10 @@ module tb_cpt_fault;
         // them to the upset register and would flag the upset itself, so
         // they are off for these runs.
         if (site == SiteSreg) $assertoff(0, u_cfc.u_sig);
-        if (site == SiteLoop || site == SiteTimer) $assertoff(0, u_seq.u_exec);
+        if (site == SiteLoop) $assertoff(0, u_seq.u_exec);
         injected_run(run_profile, fault, out);
         if (site == SiteSreg) $asserton(0, u_cfc.u_sig);
-        if (site == SiteLoop || site == SiteTimer) $asserton(0, u_seq.u_exec);
+        if (site == SiteLoop) $asserton(0, u_seq.u_exec);
         account(run_profile, fault, out);
         injection_index++;
       end
