@@ -75,7 +75,7 @@ class Writer:
             else:
                 self.emit(f"stat status, {0x100 | rng.randrange(1, 8):#x}")
 
-    # A labelled block of straight work that a patch can replace or enter
+    # A labeled block of straight work that a patch can replace or enter
     def hook(self):
         name = self.label("hook")
         self.place(name)
