@@ -28,20 +28,33 @@ Checks not run
 Control-flow checking
 ---------------------
 
-* Of 6,032 PC, stack and word upsets that alter control flow in
-  ``fault_campaign``, 99.8% are detected within ``CFC_TIMEOUT``, which meets
-  the 95% target, but three PC upsets are detected late (182 to 352 cycles)
-  and seven are missed. The verification document analyses the escapes of an
-  earlier ROM, in most of which the PC lands on a word of another block at
-  the same body position. The escapes of the current ROM were not analysed. A wrong CALL is caught only after the
-  subroutine returns, and a wrong WAITE for an event that never comes hangs
-  the sequencer undetected because the timer holds while waiting.
-* A RET of another block at the right body position, a jump or return within
-  one entry class and a call onto the recovery vector pass every check. The
-  microcode document names the class limit, the other two are not named
-  there.
-* The fault campaign injects no upsets into overlay code, redirects, loop
-  counters, flags, registers or the wait timer, and runs one seed.
+* Of 4,073 upsets of the target population that alter control flow in
+  ``fault_campaign``, ``fault_campaign_seed2`` and ``fault_campaign_seed3``,
+  4,058 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
+  target. Nine misses are upsets of the hit bit of a taken redirect, after
+  which the replaced ROM code runs on a legal path that no check can see. On
+  its own that site reaches 89.2% (74 of 83). In the other six, four PC
+  upsets and two false CAM hits land on the entry of a block of the same
+  entry class.
+* Upsets of the loop counters (108 that altered control flow), the registers
+  (41) and the WAITT timer (46) are never detected. A wrong count or branch
+  operand leads along edges that pass every check, and a stretched WAITT is a
+  legal wait during which the timeout holds. The event wait bound covers
+  WAITE only. ``doc/verification.rst`` gives the table.
+* A jump within one entry class passes every check, as the microcode
+  document says, and the tags do not change it because it reaches no
+  block-ending word of another block. The same holds for a call whose target
+  lands on the recovery vector, because vectors and subroutines share the
+  constant zero. The one-seed campaign before the patched runs saw such a
+  call, and the present draws do not reach it.
+* An error after the idle wait has taken a command and before the job has
+  committed its progress record sends the recovery routine back to the idle
+  wait with no job code. The command is dropped and firmware gets no status
+  for it (33 runs of the campaign). The specification retries a job only from
+  a committed record and does not say what firmware sees in this case.
+* The campaign upsets neither the CAM's entries nor the state of the patch
+  manager, which the bench models, nor the sequencer's flags and pending
+  events.
 
 Top-level tests
 ---------------
