@@ -11,6 +11,7 @@ localparam logic [15:0] RegUcodeIrq = 16'h01C;
 localparam logic [15:0] RegRetryLimit = 16'h020;
 localparam logic [15:0] RegErrLimit = 16'h024;
 localparam logic [15:0] RegCfcTimeout = 16'h028;
+localparam logic [15:0] RegWaitLimit = 16'h02C;
 localparam logic [15:0] RegTrackInterval = 16'h030;
 localparam logic [15:0] RegTrackGrantBound = 16'h034;
 localparam logic [15:0] RegTrackProbeBursts = 16'h038;

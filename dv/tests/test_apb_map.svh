@@ -29,6 +29,7 @@ function automatic void build_reg_table(ref reg_desc_t regs[$]);
   add_reg(regs, RegUcodeIrq, "UCODE_IRQ", 0, '1, 0);
   add_reg(regs, RegRetryLimit, "RETRY_LIMIT", 3, 32'hFF, 1);
   add_reg(regs, RegErrLimit, "ERR_LIMIT", 4, 32'hFF, 1);
+  add_reg(regs, RegWaitLimit, "WAIT_LIMIT", 262144, 32'hFF_FFFF, 1);
   add_reg(regs, RegTrackInterval, "TRACK_INTERVAL", 5000, 32'hFF_FFFF, 1);
   add_reg(regs, RegTrackGrantBound, "TRACK_GRANT_BOUND", 64, 32'hFFFF, 1);
   add_reg(regs, RegTrackProbeBursts, "TRACK_PROBE_BURSTS", 4, 32'hFF, 1);
@@ -133,7 +134,7 @@ task automatic check_errors_and_holes();
   u_apb.check(RegErrLimit, 4, '1, "ERR_LIMIT after partial-strobe writes");
 
   // Addresses that hold no register
-  holes = '{16'h02C, 16'h050, 16'h07C, 16'h0D8, 16'h0FC, 16'h140, 16'h1FC, 16'h248, 16'h3FC,
+  holes = '{16'h050, 16'h07C, 16'h0D8, 16'h0FC, 16'h140, 16'h1FC, 16'h248, 16'h3FC,
             16'h5A0, 16'h0FFC, 16'h2400, 16'h8000, 16'hFFFC};
   if (!EccEnable) begin
     holes.push_back(RegRdDq0 + 16'(4 * 32));

@@ -1,6 +1,5 @@
 // Frozen settings around WREL, event-wait bounds and block-end tags
 
-localparam logic [15:0] RegWaitLimit = 16'h02C;
 localparam int unsigned WaitLimitReset = 262144;
 localparam int unsigned ParamRace = 14;
 

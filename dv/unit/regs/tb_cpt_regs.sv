@@ -266,6 +266,7 @@ module tb_cpt_regs;
     add_rw(16'h020, 32'd3, 8);
     add_rw(16'h024, 32'd4, 8);
     add_rw(16'h028, 32'd256, 16);
+    add_rw(16'h02C, 32'd262144, 24);
     add_rw(16'h030, 32'd5000, 24);
     add_rw(16'h034, 32'd64, 16);
     add_rw(16'h038, 32'd4, 8);
@@ -367,7 +368,6 @@ module tb_cpt_regs;
     write_err(16'h2000 + 16'h3, 32'h0);
     read_expect(16'h020, 32'h11);
     // Holes in the map
-    read_err(16'h02C);
     read_err(16'h050);
     read_err(16'h07C);
     read_err(16'h0D8);
@@ -383,7 +383,7 @@ module tb_cpt_regs;
     read_err(16'h580 + 16'(4 * NumLanes));
     read_err(16'h2400);
     read_err(16'hFFFC);
-    write_err(16'h02C, 32'h1);
+    write_err(16'h050, 32'h1);
   endtask
 
   task automatic test_ctrl_cmd();
