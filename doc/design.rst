@@ -113,12 +113,21 @@ Setting writes
 ~~~~~~~~~~~~~~
 
 The sequencer and the edge unit each drive a ``phy_wr_t`` into the context
-guard and hold it until ``wr_ready_o`` is high. They are never valid together.
-``wr_ready_o`` is low while ``bursts_busy_i`` is high (the capture interlock).
-An accepted write with ``set_ok_i`` high updates every masked live code at the
-end of the accept cycle, and ``set_change_o`` pulses in the next cycle if any
-code changed. An accepted write with ``set_ok_i`` low changes nothing and
-pulses ``win_err_o``.
+guard and hold it until their ready is high (``wr_ready_o`` for the sequencer,
+``edge_wr_ready_o`` for the edge unit). They are never valid together. Both
+readies are low while ``bursts_busy_i`` is high (the capture interlock). An
+accepted write with ``set_ok_i`` high and ``set_frozen_i`` low updates every
+masked live code at the end of the accept cycle, and ``set_change_o`` pulses in
+the next cycle if any code changed. Any other accepted write changes nothing
+and pulses ``win_err_o``.
+
+The engine raises ``set_frozen`` from the cycle it takes a release until the
+release leaves its queue. In that span a sequencer write is taken and refused,
+which is the WINDOW error of a setting write after ``WREL``. We refuse it
+rather than hold it, because the release may be waiting for a checkpoint that
+the sequencer reaches only after the write. ``edge_wr_ready_o`` stays low
+instead, so the edge unit starts no write until the window has ended, and its
+write is then refused for want of a window.
 
 A write accepted in the cycle of an error is consumed and changes nothing,
 and no ``win_err_o`` follows, because the restore wins. ``set_change_o`` also
@@ -242,7 +251,11 @@ the edge unit while ``edge_owner_i`` is high and from the sequencer otherwise.
 earlier command. The engine executes it once every owed refresh is paid, the
 timings that gate the controller's next command and SETTLE since the last
 setting change have run out, no burst is outstanding and the live settings
-equal the committed ones (``dirty_i`` low).
+equal the committed ones (``dirty_i`` low). ``set_change_i`` comes in the first
+cycle of new codes, and the release goes out at the earliest SETTLE − 1 cycles
+later, so the request falls after SETTLE cycles of stable codes. Because the
+settings are frozen while the release is queued, no code changes in the
+release cycle itself.
 
 ``win_req`` is a one-cycle pulse from ``WREQ``. ``win_done`` pulses once when the
 window is granted (``granted`` high) or when the grant bound expires

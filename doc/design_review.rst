@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
-R8 came from the top-level tests and changed the design as stated.
+faults they could show. A second reading of the plan added the cases R1 to R5, the cases R6 to
+R8 came from the top-level tests and R9 from the known issues, and each
+changed the design as stated.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -187,3 +188,18 @@ listed in the known issues.
        rises.
      - Assertion ``TypeStableWhileLow``; the port checks of every top-level
        test
+   * - R9
+     - A setting write accepted in the cycle of a window release reaches the
+       controller with no settling time. Holding setting writes while a
+       release is queued instead deadlocks the microcode when the write sits
+       ahead of the checkpoint that the release waits for.
+     - High
+     - The settings are frozen from the push of ``WREL`` until the release
+       pops. The context guard refuses a microcode write in that span with a
+       WINDOW error, so the sequencer never stalls on it, and holds an edge
+       write until the window has ended. SETTLE counts from every code
+       change, the restore after an error included.
+     - ``dce_unit`` and ``ctx_unit`` (a write in each cycle from two before
+       to two after the release); assertions ``ReleaseSettled``,
+       ``NoChangeAtRelease`` and ``LiveHeldOutsideWindow``; the ``dce_rel``
+       proof; ``top_release_setting_race``

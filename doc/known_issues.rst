@@ -71,10 +71,6 @@ Top-level tests
 Design
 ------
 
-* A setting write accepted in the very cycle of a window release reaches the
-  controller with no settling time. Holding setting writes while a release is
-  at the head of the command queue would close this, but risks a deadlock
-  with a write queued behind it, and is not done.
 * A lane that is masked when a leveling or gate sweep starts and unmasked
   while it runs is not cleared by that sweep, so its result can carry the
   transition state of an earlier sweep.

@@ -82,11 +82,11 @@ module cpt_dce
   logic                      full;
   logic                      pop;
   dce_req_t                  head;
-  logic                      release_queued_q;
+  logic      [QueueCntW-1:0] releases_q;
+  logic                      release_queued;
   logic                      release_coming_q;
   logic                      release_push;
   logic                      release_pop;
-  logic                      frozen_q;
   logic                      win_err_q;
 
   // Issue, banks, timing, refresh
@@ -164,58 +164,44 @@ module cpt_dce
   assign accept = req.valid && alive_q && !full;
 
   // A DRAM command needs a PHY-master window that no queued release will end
-  assign drop = is_dram_op(req.op) && !(own && !release_queued_q);
+  assign drop = is_dram_op(req.op) && !(own && !release_queued);
   assign push = accept && !drop;
   assign release_push = push && (req.op == DceRelease);
   assign release_pop = pop && (head.op == DceRelease);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_queued_q <= 1'b0;
+      releases_q <= '0;
       release_coming_q <= 1'b0;
       win_err_q <= 1'b0;
     end else begin
       // From the release's push until the window ends
       if (err_i.valid || release_win) begin
         release_coming_q <= 1'b0;
-      end else if (push && (req.op == DceRelease)) begin
+      end else if (release_push) begin
         release_coming_q <= 1'b1;
       end
 
-      if (err_i.valid || (pop && (head.op == DceRelease))) begin
-        release_queued_q <= 1'b0;
-      end else if (push && (req.op == DceRelease)) begin
-        release_queued_q <= 1'b1;
+      // Releases in the queue
+      if (err_i.valid) begin
+        releases_q <= '0;
+      end else begin
+        releases_q <= releases_q + QueueCntW'(release_push) - QueueCntW'(release_pop);
       end
       win_err_q <= (accept && drop) || req_err;
     end
   end
 
+  assign release_queued = (releases_q != '0);
   assign win_err_o = win_err_q;
 
-  // Settings freeze
-  //
   // A setting write that lands after the release is queued would reach the
   // controller without its SETTLE, because the release may go out in the same
-  // cycle. From the push cycle on the guard refuses the sequencer's writes (a
-  // WINDOW error) and holds the edge unit's, until the release pops. An error
-  // drops the release and ends the freeze; its restore loads the settle timer
-  // like any code change, and the recovery queues a new release.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frozen_q <= 1'b0;
-    end else begin
-      if (err_i.valid) begin
-        frozen_q <= 1'b0;
-      end else if (release_push) begin
-        frozen_q <= 1'b1;
-      end else if (release_pop) begin
-        frozen_q <= 1'b0;
-      end
-    end
-  end
-
-  assign set_frozen_o = frozen_q || release_push;
+  // cycle. So from the push cycle until the release pops the guard refuses the
+  // sequencer's writes (a WINDOW error) and holds the edge unit's. An error
+  // drops the release; its restore loads the settle timer like any code
+  // change, and the recovery queues a new release.
+  assign set_frozen_o = release_queued || release_push;
 
   cpt_dce_queue u_queue (
       .clk_i  (clk_i),
@@ -336,10 +322,13 @@ module cpt_dce
 
   `CPT_ASSERT(ReadyOneRequester, !(seq_ready_o && edge_ready_o))
   `CPT_ASSERT(MuxFollowsOwnership, !own |-> (phy_cmd_o == mc_cmd_i))
+  `CPT_ASSERT(MuxEngineWhenOwned, own |-> (phy_cmd_o == eng_cmd))
   `CPT_ASSERT(EngineOnlyOwned, eng_cmd_valid |-> own)
   `CPT_ASSERT(NoPushWhenFull, push |-> !full)
-  `CPT_ASSERT(FrozenUntilRelease, release_queued_q |-> set_frozen_o)
-  `CPT_ASSERT(ReleaseAtHeadOnly, release_win |-> release_pop && frozen_q)
+  `CPT_ASSERT(ReleaseCountBound, releases_q <= QueueCntW'(QueueDepth))
+  `CPT_ASSERT(ReleaseAtHeadOnly, release_win |-> release_pop && release_queued)
+  `CPT_ASSERT(ReleaseBehindQueue,
+              release_win |-> (owed == '0) && !hold && !any_open && !bursts_busy_i && !dirty_i)
   `CPT_ASSERT(NoChangeAtRelease, release_win |=> !set_change_i)
   `CPT_ASSERT(NoChangeOutsideWindow, set_change_i |-> granted && $past(granted))
 

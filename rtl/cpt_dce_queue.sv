@@ -63,6 +63,8 @@ module cpt_dce_queue
 
   `CPT_ASSERT(NoOverflow, push_i |-> !full_o)
   `CPT_ASSERT(NoUnderflow, pop_i |-> !empty)
+  `CPT_ASSERT(PushToEmptyIsHead, push && empty |=> head_o == $past(data_i))
+  `CPT_ASSERT(HeadHeldUntilPop, !empty && !pop && !flush_i |=> $stable(head_o))
   `CPT_ASSERT_KNOWN(HeadKnown, head_o.valid)
   `CPT_COVER(QueueFull, full_o)
 

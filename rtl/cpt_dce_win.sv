@@ -77,11 +77,13 @@ module cpt_dce_win
   logic                         req_rise;
   logic                         next_pick;
   logic                         cs_violation;
+  logic           [ BoundW-1:0] bound_next;
 
   assign any_ack = dfi_phymstr_ack_i || dfi_phyupd_ack_i;
   assign kind_ack = (kind_q == WinUpdate) ? dfi_phyupd_ack_i : dfi_phymstr_ack_i;
   assign new_req = win_req_i.valid && (state_q == WinStIdle) && !next_valid_q;
   assign bound_zero = (win_req_i.bound == '0);
+  assign bound_next = bound_q - 1'b1;
   assign granted = (state_q == WinStPending) && req_q && kind_ack && !err_i;
   assign expire = (state_q == WinStPending) && !granted && !err_i && (bound_q == BoundW'(1));
   assign take_next = win_req_i.valid && (state_q == WinStGranted) && !next_valid_q && !err_i &&
@@ -173,7 +175,7 @@ module cpt_dce_win
           end
         end
         WinStPending: begin
-          bound_q <= bound_q - 1'b1;
+          bound_q <= bound_next;
           if (err_i || expire) begin
             req_q <= 1'b0;
           end else if (granted) begin
@@ -288,6 +290,8 @@ module cpt_dce_win
   `CPT_ASSERT(OwnOnlyWhenGranted, own_q |-> (state_q == WinStGranted) && (kind_q != WinUpdate))
   `CPT_ASSERT(OwnOnlyAfterAck, $rose(own_q) |-> $past(req_q && dfi_phymstr_ack_i))
   `CPT_ASSERT(PendingBoundLive, (state_q == WinStPending) |-> (bound_q != '0))
+  `CPT_ASSERT(BoundCountsDown, (state_q == WinStPending) |=> bound_q == $past(bound_next)
+                               || (state_q != WinStPending))
   `CPT_ASSERT(ExpireDone, expire |=> win_done_o.valid && !win_done_o.granted)
   `CPT_ASSERT(OneReqKind, !(dfi_phymstr_req_o && dfi_phyupd_req_o))
   `CPT_ASSERT(ReleaseOnlyGranted, release_i |-> (state_q == WinStGranted))
