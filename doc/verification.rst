@@ -64,75 +64,108 @@ Formal proofs
 -------------
 
 ``make formal`` runs every task of every ``.sby`` file under ``formal/`` with
-SymbiYosys and prints one row per task. Any status other than PASS (FAIL,
-ERROR, UNKNOWN or a time-out) fails the target. Each harness instantiates one
-unit, constrains its inputs to what the surrounding units can drive, and
-checks the unit against a small reference model written from the design
-description. The ``prove`` task is k-induction at depth 8, so a pass holds for
-every trace from reset. The harness also asserts invariants that tie the
-unit's state to the model, because the induction needs them. The ``cover``
-task shows that the interesting cases are reachable, so the proofs are not
-vacuous.
+SymbiYosys, four at a time, and prints one row per task. Any status other than
+PASS (FAIL, ERROR, UNKNOWN or a time-out) fails the target. Each harness
+instantiates one unit, constrains its inputs to what the surrounding units can
+drive, and checks the unit against a small reference model written from the
+design description. A ``prove`` task is k-induction at depth 8, so a pass holds
+for every trace from reset. The harness also asserts invariants that tie the
+unit's state to the model, because the induction needs them. A ``bmc`` task is
+a bounded check from reset and holds only for traces up to its depth. The
+``cover`` task shows that the interesting cases are reachable, so the proofs
+are not vacuous.
 
-==============================================================  ====================================================================  =========================
-Harness                                                         Property                                                              Unit assertions
-==============================================================  ====================================================================  =========================
-``wbuf``                                                        Every committed write-buffer entry leaves exactly                     ``WbDrainWhenDue``,
-                                                                once, in order, with its kind, address and data, one ``WbEntryKept``
-                                                                per cycle while any is committed. An error drops
-                                                                exactly the uncommitted entries, and no entry leaves
-                                                                before its checkpoint. The fill never passes 16.
-``dce_win``                                                     The block owns the command port only while its                        ``OwnOnlyAfterAck``,
-                                                                PHY-master request and the controller's ack are high                  ``PendingBoundLive``,
-                                                                (given a controller that raises an ack only on a
-                                                                request and holds it while the request is up).
-                                                                A request rises only with both acks low and is held                   ``ExpireDone``
-                                                                until its ack or the bound. ``win_done`` follows a
-                                                                request within bound + 1 cycles.
-``pat_queue`` At four entries, captures pop the descriptors in                                                                        ``ErrDiscardsAll_A``,
-                                                                order, each exactly once, and a push is refused only                  ``PopInOrder_A``
-                                                                when full without a pop. The time-out fires exactly
-                                                                when the head has waited past the limit. After an
-                                                                error every descriptor still due is discarded.
-``cfc_sig``                                                     The signature stack depth follows calls, returns and                  ``PushClears``,
-                                                                vectors. A return restores the (Sreg, Areg) pair of                   ``PopRestores``
-                                                                its call, and overflow, underflow and a depth that
-                                                                differs from the sequencer's raise the stack error.
-``patch``                                                       The active overlay bank is never written and serves                   ``NoBankWriteLocked``,
-                                                                fetches only. The active CAM bank keeps its entries.                  ``HeaderFrozenLocked``,
-                                                                While the shadow is locked no bank, CAM or header                     ``SwapAtSafePoint``,
-                                                                write lands. A swap happens only at a safe point.                     ``ActiveBankKept``
-==============================================================  ====================================================================  =========================
+The harnesses read the RTL with ``SYNTHESIS`` defined, which removes the
+concurrent assertions, and state each property as an immediate assertion.
+The unit assertions in the last column state the same rules as concurrent
+SVA in the terms of each unit, and they run in every simulation.
 
-The unit assertions state the same rules in the terms of each unit and run in
-every simulation. The harnesses read the RTL with ``SYNTHESIS`` defined, which
-removes the concurrent assertions, and use immediate assertions instead.
+==============  ====================================================================  ==============================
+Harness         Property                                                              Unit assertions
+==============  ====================================================================  ==============================
+``wbuf``        Every committed write-buffer entry leaves exactly once, in order,     ``WbDrainWhenDue``,
+                with its kind, address and data, one per cycle while any is           ``WbDrainStep``,
+                committed. An error drops exactly the uncommitted entries, no entry   ``WbEntryKept``,
+                leaves before its checkpoint, and the fill never passes 16.           ``WbDropToCommit``
+``dce_win``     The block owns the command port only while its PHY-master request     ``OwnOnlyWhenGranted``,
+                and the controller's ack are high (given a controller that raises     ``OwnOnlyAfterAck``,
+                an ack only on a request and holds it while the request is up). A     ``ReqRisesOnlyAfterAckLow``,
+                request rises only with both acks low and is held until its ack or    ``ReqHeldUntilAckOrBound``,
+                the bound. ``win_done`` follows a request within bound + 1 cycles.    ``PendingBoundLive``,
+                                                                                      ``BoundCountsDown``,
+                                                                                      ``ExpireDone``
+``dce_rel``     The PHY-side command port carries the controller's commands while     ``MuxFollowsOwnership``,
+                the block does not own the bus and only the engine's while it does,   ``MuxEngineWhenOwned``,
+                and no engine command, pulse or descriptor leaves without             ``EngineOnlyOwned``,
+                ownership. The command queue keeps order and loses or duplicates      ``PushToEmptyIsHead``,
+                no request. A release goes out only from the head of the queue,       ``HeadHeldUntilPop``,
+                with every owed refresh paid, the hold clear, every bank closed, no   ``ReleaseAtHeadOnly``,
+                command in the issue pipeline, no burst outstanding, the codes        ``ReleaseBehindQueue``,
+                committed, no error and at least SETTLE cycles of stable codes. The   ``ReleaseSettled``,
+                settings are frozen while a release is queued, no code changes in     ``FrozenWhileQueued``,
+                the cycle after the release or outside a granted window.              ``NoChangeAtRelease``,
+                                                                                      ``NoChangeOutsideWindow``
+``dce_rel``     Progress: a release at the head of a granted window with the codes    ``ReleaseProgress``
+(``bmc``)       committed goes out within 1 + 2 + 9 (T + 1) + 2 (T + 1) + SETTLE
+                + 3 + 4 cycles, T being the largest timing (36 cycles at T = 1).
+``pat_queue``   At four entries, captures pop the descriptors in order, each          ``ErrDiscardsAll_A``,
+                exactly once, and a push is refused only when full without a pop.     ``PopInOrder_A``
+                The time-out fires exactly when the head has waited past the
+                limit. After an error every descriptor still due is discarded.
+``cfc_sig``     The signature stack depth follows calls, returns and vectors. A       ``PushClears``,
+                return restores the (Sreg, Areg) pair of its call, and overflow,      ``PopRestores``
+                underflow and a depth that differs from the sequencer's raise the
+                stack error.
+``patch``       The active overlay bank is never written and serves fetches only.     ``ActiveBankNeverWritten``,
+                The active CAM bank keeps its entries. While the shadow is locked     ``NoBankWriteLocked``,
+                no bank, CAM or header write lands. A swap happens only at a safe     ``HeaderFrozenLocked``,
+                point.                                                                ``SwapAtSafePoint``
+==============  ====================================================================  ==============================
 
-Measured with ``make formal`` (five harnesses, ten tasks, four at a time):
+The ``dce_rel`` harness runs the whole command engine against a controller
+that keeps the DFI rules, requesters whose groups have at most two bursts, one
+error pulse at a time, captures that arrive within three cycles of their
+command and a model of the context guard. The guard model lands a setting
+write only in a granted window that is not frozen, shows it as a code change
+one cycle later and changes the codes again at the restore after an error if
+they were dirty. The timing registers are at most 3 cycles, ``T_REFI`` is at
+least 48 and ``SETTLE`` at most 8 in the proof, and at most 1 and 4 in the
+progress check. Its depth of 48 cycles covers every release that stands at
+the head by cycle 12, and a release gate that never opens fails it (a
+deliberate deadlock in the gate fails at cycle 41). The progress count holds
+while the codes are dirty, because only the microcode's checkpoint clears
+them.
 
-=============  ==========  =============  ===========
-Harness        Prove       Cover depth    Status
-=============  ==========  =============  ===========
-``wbuf``       k = 8       24             PASS
-``dce_win``    k = 8       24             PASS
-``pat_queue``  k = 8       24             PASS
-``cfc_sig``    k = 8       24             PASS
-``patch``      k = 8       48             PASS
-=============  ==========  =============  ===========
+Measured with ``make formal`` (six harnesses, thirteen tasks, four at a time):
 
-The whole target took about 5.5 minutes on 8 cores. The ``pat_queue`` proof
-takes about 5 minutes of that and the ``patch`` cover about 4.5, because a
-swap needs a full verification pass of at least 44 cycles.
+=============  ==========  =============  ===========  ===========
+Harness        Prove       Bounded check  Cover depth  Status
+=============  ==========  =============  ===========  ===========
+``wbuf``       k = 8       none           24           PASS
+``dce_win``    k = 8       none           24           PASS
+``dce_rel``    k = 8       depth 48       24           PASS
+``pat_queue``  k = 8       none           24           PASS
+``cfc_sig``    k = 8       none           24           PASS
+``patch``      k = 8       none           48           PASS
+=============  ==========  =============  ===========  ===========
+
+MEASURED_TIME
 
 Note that the harnesses name internal registers of their units for the
 induction invariants, so a rename inside a unit breaks its harness. The
 descriptor queue is proved at four entries and the other units at their
-shipped sizes. The command engine's issue path, the release gate and the
-controller-side mux of ``cpt_dce`` are not proved, and neither are the read
-path of the write buffer, CRC and verification of the patch manager, the
-sequencer and the checker's block FSM. The base case of the ``patch`` proof
-is eight cycles, which does not reach a locked shadow, so a fault there shows
-up as UNKNOWN rather than as a counterexample. The target still fails on it.
+shipped sizes. The engine's proofs hold at the small timings above, and its
+release progress only up to the bounded depth. The timing counters themselves,
+the DDR4 spacing of the engine's commands and the refresh schedule are
+checked in simulation only (``dce_unit`` and the controller model of the
+top-level testbench). Not proved at all are the read path of the write buffer,
+CRC and verification of the patch manager, the live and committed settings of
+the context guard, the sequencer and the checker's block FSM. The freeze is
+proved for the engine's side of the settings port, and the guard's side
+(``LiveHeldWhileFrozen``, ``EdgeHeldWhileFrozen``, ``LiveHeldOutsideWindow``)
+is checked in simulation. The base case of the ``patch`` proof is eight
+cycles, which does not reach a locked shadow, so a fault there shows up as
+UNKNOWN rather than as a counterexample. The target still fails on it.
 
 Fault injection
 ---------------

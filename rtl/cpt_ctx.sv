@@ -296,6 +296,7 @@ module cpt_ctx
               phy_rst_ni)
   `CPT_ASSERT(LiveHeldWhileFrozen, set_frozen_i && !restore |=> $stable(live_q), clk_i, phy_rst_ni)
   `CPT_ASSERT(EdgeHeldWhileFrozen, set_frozen_i |-> !edge_wr_ready_o)
+  `CPT_ASSERT(SeqWriteNeverHeldByFreeze, !bursts_busy_i && !blk_iso_i |-> wr_ready_o)
   `CPT_ASSERT_KNOWN(LiveKnown, live_q, clk_i, phy_rst_ni)
   `CPT_ASSERT_KNOWN(WrReadyKnown, wr_ready_o, clk_i, phy_rst_ni)
   `CPT_COVER(CommitArmed, commit)

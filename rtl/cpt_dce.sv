@@ -326,6 +326,7 @@ module cpt_dce
   `CPT_ASSERT(EngineOnlyOwned, eng_cmd_valid |-> own)
   `CPT_ASSERT(NoPushWhenFull, push |-> !full)
   `CPT_ASSERT(ReleaseCountBound, releases_q <= QueueCntW'(QueueDepth))
+  `CPT_ASSERT(FrozenWhileQueued, release_queued |-> set_frozen_o)
   `CPT_ASSERT(ReleaseAtHeadOnly, release_win |-> release_pop && release_queued)
   `CPT_ASSERT(ReleaseBehindQueue,
               release_win |-> (owed == '0) && !hold && !any_open && !bursts_busy_i && !dirty_i)
@@ -349,6 +350,31 @@ module cpt_dce
 
   `CPT_ASSERT(ReleaseSettled,
               release_win |-> !set_change_i && (5'(settle_age_q) + 5'd1 >= 5'(cfg_i.settle)))
+
+  // A release at the head of a granted window with committed codes goes out
+  // within the hold clear, nine refreshes with their timings, one precharge,
+  // the window-end timings, SETTLE and the captures of the last bursts
+  logic [15:0] release_wait_q;
+  logic [15:0] release_bound;
+  logic        release_waits;
+
+  assign release_waits = head.valid && (head.op == DceRelease) && granted && !dirty_i;
+  assign release_bound = 16'd16 + 16'(cfg_i.settle) + 16'(cfg_i.capture_timeout) +
+                         16'd10 * (16'(cfg_i.t_rfc) + 16'(cfg_i.t_rp) + 16'(cfg_i.t_ras) +
+                                   16'(cfg_i.t_rtp) + 16'(cfg_i.t_wr) + 16'(cfg_i.t_mod) +
+                                   16'(cfg_i.t_mrd) + 16'(cfg_i.t_wtr_l) + 16'(cfg_i.t_wlo) + 16'd4);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_wait_q <= '0;
+    end else if (err_i.valid || release_win || !head.valid || (head.op != DceRelease)) begin
+      release_wait_q <= '0;
+    end else if (release_waits && (release_wait_q != '1)) begin
+      release_wait_q <= release_wait_q + 1'b1;
+    end
+  end
+
+  `CPT_ASSERT(ReleaseProgress, release_wait_q <= release_bound)
 `endif
   `CPT_ASSERT_KNOWN(OutputsKnown, {set_ok_o, win_idle_o, win_err_o, dfi_err_o, ref_err_o})
 
