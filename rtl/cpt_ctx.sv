@@ -110,7 +110,6 @@ module cpt_ctx
   code_vec_t  committed_d;
   logic       dirty_q;
   logic       set_change_q;
-  logic       win_err_q;
 
   // Write port
 
@@ -156,13 +155,11 @@ module cpt_ctx
       committed_q <= '0;
       dirty_q <= 1'b0;
       set_change_q <= 1'b0;
-      win_err_q <= 1'b0;
     end else begin
       live_q <= live_d;
       committed_q <= committed_d;
       dirty_q <= |((live_d ^ committed_d) & ActiveBits);
       set_change_q <= |((live_d ^ live_q) & ActiveBits);
-      win_err_q <= wr_take && !wr_open && !restore;
     end
   end
 
@@ -188,7 +185,9 @@ module cpt_ctx
   assign live_o = phy_set_t'(live_q);
   assign dirty_o = dirty_q;
   assign set_change_o = set_change_q;
-  assign win_err_o = win_err_q;
+  // The refusal is reported in the accept cycle, while the write is still in
+  // the sequencer's execute stage, so the checker logs the write's own PC
+  assign win_err_o = wr_take && !wr_open && !restore;
 
   // Unit register reads of the live codes
 

@@ -87,7 +87,6 @@ module cpt_dce
   logic                      release_coming_q;
   logic                      release_push;
   logic                      release_pop;
-  logic                      win_err_q;
 
   // Issue, banks, timing, refresh
   dce_slot_t                 issue;
@@ -173,7 +172,6 @@ module cpt_dce
     if (!rst_ni) begin
       releases_q <= '0;
       release_coming_q <= 1'b0;
-      win_err_q <= 1'b0;
     end else begin
       // From the release's push until the window ends
       if (err_i.valid || release_win) begin
@@ -188,12 +186,13 @@ module cpt_dce
       end else begin
         releases_q <= releases_q + QueueCntW'(release_push) - QueueCntW'(release_pop);
       end
-      win_err_q <= (accept && drop) || req_err;
     end
   end
 
   assign release_queued = (releases_q != '0);
-  assign win_err_o = win_err_q;
+  // A dropped command is reported in its accept cycle, while it is still in
+  // the sequencer's execute stage, so the checker logs its own PC
+  assign win_err_o = (accept && drop) || req_err;
 
   // A setting write that lands after the release is queued would reach the
   // controller without its SETTLE, because the release may go out in the same

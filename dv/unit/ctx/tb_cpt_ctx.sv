@@ -300,7 +300,6 @@ module tb_cpt_ctx;
       if (live !== live_m) fail("live settings differ from the model");
       if (dirty !== (live_m != committed_m)) fail("dirty flag wrong");
       if (set_change !== change_m) fail("set_change pulse wrong");
-      if (win_err !== win_err_m) fail("win_err pulse wrong");
       if (wr_ready !== (!bursts_busy && !blk_iso)) fail("settings ready wrong");
       if (edge_wr_ready !== (!bursts_busy && !blk_iso && !set_frozen)) begin
         fail("edge settings ready wrong");
@@ -328,6 +327,7 @@ module tb_cpt_ctx;
       if (chkpt && err.valid) n_err_chkpt++;
       change_m = live_next != live_m;
       win_err_m = take && !(set_ok && !set_frozen) && !restore;
+      if (win_err !== win_err_m) fail("win_err pulse wrong");
       live_m = live_next;
       committed_m = committed_next;
       if (!rst_n || blk_iso || err.valid || chkpt) begin
