@@ -262,6 +262,8 @@ package cpt_tlm_pkg;
     function void check_error(int unsigned cls, string msg, logic [11:0] at = pc);
       tlm_write_t kept[$];
       tlm_error_t entry;
+      int unsigned issued;
+      int unsigned mrs_kept = 0;
       errors++;
       last_error = msg;
       entry.cls = cls;
@@ -284,14 +286,31 @@ package cpt_tlm_pkg;
         end
       end
 
-      // Uncommitted results, status and interrupt-cause words are dropped
+      // Uncommitted results, status and interrupt-cause words are dropped, and so are
+      // queued mode-register writes not yet issued. The queue drains in order, so the
+      // MRS writes the bus has not shown by then are a tail of the predicted ones.
       while (rollback_addr.size() != 0) begin
         results[rollback_addr.pop_back()] = rollback_data.pop_back();
       end
+      issued = 0;
+      foreach (log[i]) begin
+        if (log[i].kind != TxMrs) continue;
+        if (issued < mrs_seen.size() && mrs_seen[issued] == ((log[i].addr << 16) | int'(log[i].data[13:0])) &&
+            issued == mrs_kept) begin
+          mrs_kept++;
+        end
+        issued++;
+      end
+      issued = 0;
       foreach (log[i]) begin
         if (i >= checkpoint_at && (log[i].kind == TxResult || log[i].kind == TxStatus || log[i].kind == TxIrq)) continue;
+        if (log[i].kind == TxMrs) begin
+          issued++;
+          if (issued > mrs_kept) continue;
+        end
         kept.push_back(log[i]);
       end
+      mrs_count = mrs_kept;
       log = kept;
       record(TxError, at, cls);
       checkpoint_at = log.size();

@@ -217,10 +217,14 @@ task automatic wait_bound_job(int unsigned job, string wait_label, bit model, st
     tlm_expect_job(job);
     tlm_model.wait_expiries = 1;
   end
+  // The restore after the expiry may land while bursts wait for their captures
+  u_phy.restore_allowance = 1;
   u_apb.write(RegWaitLimit, 64);
   u_apb.write(RegCmd, job);
   wait_irq_bits(32'd1 << IrqChecker, 400000, causes, seen);
   u_apb.write(RegWaitLimit, WaitLimitReset);
+  wait_cycles(4);
+  u_phy.restore_allowance = 0;
   if (!seen) begin
     tb_fail({what, ": no CHECKER interrupt with WAIT_LIMIT 64"});
     return;
@@ -281,10 +285,12 @@ task automatic test_wait_bound();
   read_err_counts(base);
   u_apb.write(RegRetryLimit, 1);
   u_apb.write(RegErrLimit, 8);
+  u_phy.restore_allowance = 2;
   u_apb.write(RegWaitLimit, 64);
   u_apb.write(RegCmd, JobWl);
   wait_job_causes(400000, "leveling wait kept small", causes, seen);
   u_apb.write(RegWaitLimit, WaitLimitReset);
+  u_phy.restore_allowance = 0;
   if (seen) begin
     finish_job(JobWl, StateFailed, WhyRetry, 32'd1 << IrqChecker, "leveling wait kept small", causes);
     expect_new_errors(base, ErrTimeout, 2, "leveling wait kept small");
@@ -300,19 +306,27 @@ task automatic test_wait_bound();
   u_mc.ack_delay[1] = 4;
   u_mc.grant_bound[1] = 1000;
   u_apb.write(RegTrackGrantBound, 1000);
+  u_phy.restore_allowance = 1;
   u_apb.write(RegWaitLimit, 64);
   u_apb.write(RegTrackInterval, 3000);
   set_tracking(1'b1);
   wait_irq_bits(32'd1 << IrqChecker, 20000, causes, seen);
   u_apb.write(RegWaitLimit, WaitLimitReset);
+  wait_cycles(4);
+  u_phy.restore_allowance = 0;
   if (!seen) begin
     tb_fail("tracking wait: no CHECKER interrupt with WAIT_LIMIT 64");
   end else begin
     expect_err_last(ErrTimeout, track_pc, "tracking wait");
     clear_irq(causes);
+    start = cycles;
+    while (phymstr_req === 1'b1 && cycles - start < 4000) wait_cycles(1);
+    wait_cycles(2);
     tracking_windows = u_mc.windows[1];
     start = cycles;
     while (u_mc.windows[1] < tracking_windows + 3 && cycles - start < 40000) wait_cycles(1);
+    $display("[tb] tracking wait: %0d tracking windows up to the expiry, %0d after it", tracking_windows,
+             u_mc.windows[1] - tracking_windows);
     if (u_mc.windows[1] < tracking_windows + 3) tb_fail("tracking wait: fewer than 3 tracking windows after the expiry");
   end
   set_tracking(1'b0);
