@@ -391,6 +391,7 @@ module tb
       "release_setting_race": test_release_setting_race();
       "wait_bound": test_wait_bound();
       "block_end_tag": test_block_end_tag();
+      "idle_wait_overlay": test_idle_wait_overlay();
       default: tb_fail($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -405,3 +405,49 @@ task automatic test_block_end_tag();
   expect_new_errors(base, ErrBlockLen, 1, "job after the fallback");
   wait_cycles(500);
 endtask
+
+// An idle wait outside the protected range: ILLEGAL at its decode, so the job's
+// DONE in the same block is dropped and the ROM retries the job
+task automatic test_idle_wait_overlay();
+  phex_t image;
+  int unsigned base[NumErrClasses];
+  int unsigned windows_before;
+  logic [31:0] causes;
+  logic [31:0] status;
+  int waite;
+  bit ok;
+  bit seen;
+  bringup(1'b1);
+  load_patch("rel_wait", 1, image, ok);
+  if (!ok) return;
+  waite = phex_find(image, OpWaitEvent);
+  if (waite < 0) begin
+    tb_fail("rel_wait: no WAITE");
+    return;
+  end
+  image[PhexImageBase+waite][25] = 1'b1;
+  image[PhexImageBase+waite] = with_parity(image[PhexImageBase+waite]);
+  image[3] = phex_crc(image);
+  install_patch(image, "rel_wait with an idle wait");
+  tlm_set_patch(image);
+
+  read_err_counts(base);
+  windows_before = u_mc.windows[0];
+  u_apb.write(RegIrqEnable, IrqJobMask | IrqErrorMask);
+  tlm_expect_job(JobWl);
+  u_apb.write(RegCmd, JobWl);
+  wait_job_causes(800000, "idle wait in the overlay", causes, seen);
+  if (!seen) return;
+  finish_job(JobWl, StateDone, 0, (32'd1 << IrqChecker) | (32'd1 << IrqPatchFallback), "idle wait in the overlay",
+             causes);
+  tlm_check("idle wait in the overlay");
+  expect_new_errors(base, ErrIllegal, 1, "idle wait in the overlay");
+  expect_err_last(ErrIllegal, int'(OvlBase) + waite, "idle wait in the overlay");
+  read_patch_status(status);
+  if (status[3:0] != PatchStateFallback || status[9]) tb_fail($sformatf("idle wait in the overlay: PATCH_STATUS 0x%03h", status));
+  if (u_mc.windows[0] - windows_before != 2) tb_fail($sformatf("idle wait in the overlay: %0d training windows, expected 2",
+                                                               u_mc.windows[0] - windows_before));
+  check_wl_results(lane_mask_all);
+  check_dram_modes();
+  wait_cycles(500);
+endtask
