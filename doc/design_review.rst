@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
 R8 came from the top-level tests and changed the design as stated. R9
-corrected a test.
+corrected a test, and R10 to R12 came with the rules for releases, waits
+and block ends.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -198,3 +199,32 @@ listed in the known issues.
      - With tracking on, the end-of-job checks wait until 64 quiet cycles
        have passed, accepting only a tracking request meanwhile.
      - ``top_swap_back_to_back_track`` (five seeds run)
+   * - R10
+     - A setting write executed right behind the WREL lands at the PHY one
+       cycle before the request falls, so the controller gets no settling
+       time.
+     - High
+     - The settings are frozen from the WREL until the window ends, and a
+       setting write in that span is a WINDOW error. The release waits
+       ``SETTLE`` after the last code change, the restore included.
+     - ``top_release_setting_race_m2`` to ``_p3`` (writes two and one words
+       ahead of the WREL, one to three behind it, in an update and a
+       training window); assertion ``SettledBeforeRelease`` in every
+       top-level test
+   * - R11
+     - A WAITE for an event that never comes hangs the sequencer, because
+       the timeout counter holds while a wait waits.
+     - High
+     - Every WAITE but the idle loop's is bounded by ``WAIT_LIMIT`` and
+       raises TIMEOUT at its PC. An idle wait outside the protected range is
+       ILLEGAL.
+     - ``top_wait_bound`` (the sweep waits of commands 1 to 4, the tracking
+       pass, a limit kept small, idle waits at a limit of 1);
+       ``top_idle_wait_overlay``
+   * - R12
+     - A CALL of another block at the same body position passes the body
+       count, and the error shows only after the subroutine returns.
+     - Medium
+     - Block-ending words carry the low byte of their block's S, checked
+       against Sreg as the word leaves decode.
+     - ``top_block_end_tag``

@@ -32,9 +32,10 @@ Control-flow checking
   ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
   the 95% target, but three PC upsets are detected late (83 to 410 cycles)
   and six are missed. In most of them the PC lands on a word of another block
-  at the same body position. A wrong CALL is caught only after the
-  subroutine returns, and a wrong WAITE for an event that never comes hangs
-  the sequencer undetected because the timer holds while waiting.
+  at the same body position. The campaign predates the block-end tags and
+  the event wait bound, which now catch a wrong CALL at the call and a WAITE
+  for an event that never comes at ``WAIT_LIMIT`` (``top_block_end_tag``,
+  ``top_wait_bound``), and it has not been run since.
 * A RET of another block at the right body position, a jump or return within
   one entry class and a call onto the recovery vector pass every check. The
   microcode document names the class limit, the other two are not named
@@ -44,6 +45,12 @@ Control-flow checking
 
 Top-level tests
 ---------------
+
+* ``top_release_setting_race_p1``, ``_p2`` and ``_p3`` fail on one check:
+  the WINDOW error of a setting write behind the WREL is logged in
+  ``ERR_LAST`` with the PC of the word after the MOVW. The error count, the
+  restore, the fallback, the retry and the settled codes at every release
+  are as specified.
 
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
@@ -65,10 +72,6 @@ Top-level tests
 Design
 ------
 
-* A setting write accepted in the very cycle of a window release reaches the
-  controller with no settling time. Holding setting writes while a release is
-  at the head of the command queue would close this, but risks a deadlock
-  with a write queued behind it, and is not done.
 * A lane that is masked when a leveling or gate sweep starts and unmasked
   while it runs is not cleared by that sweep, so its result can carry the
   transition state of an earlier sweep.
