@@ -471,7 +471,36 @@ Test                        Stimulus and check
                             ends as done with correct results. ``+VIOLATE_EVERY`` repeats the
                             violation until the job fails with reason 4, and ``+VIOLATE_HALT``
                             halts on the second error after the release.
+``release_setting_race``    A setting write two or one words ahead of the WREL, or one to three
+                            words behind it (``+OFFSET``), at the end of command 7 and then of
+                            command 1. Ahead, the write lands and the request falls ``SETTLE``
+                            or more cycles later. Behind, WINDOW is logged at the MOVW, the
+                            write never reaches the port, redirects fall back and the ROM
+                            retries the job to done.
+``wait_bound``              ``WAIT_LIMIT`` = 64 before commands 1 to 4 and a tracking pass.
+                            TIMEOUT at the sweep wait's PC, the limit is set back and the retry
+                            ends as done. Kept at 64 with ``RETRY_LIMIT`` = 1, leveling fails
+                            with reason 4. Idle waits run 3,000 cycles at a limit of 1.
+``block_end_tag``           A patched CALL given the tag of the next block, with its parity
+                            fixed. BLOCK_LEN at the CALL, fallback, and the ROM retry is done.
+``idle_wait_overlay``       The idle bit set on the WAITE of a patched job end. ILLEGAL at the
+                            WAITE, the DONE of that block dropped, and the ROM retry is done.
 ==========================  ===================================================================
+
+The microcode cannot place a write in the very cycle of the WREL, so
+``release_setting_race`` takes the nearest words on both sides. Each of these
+tests also runs the job through the reference model (``dv/tb/cpt_tlm.sv``),
+which follows a predicted error through the restore, the dropped buffer
+entries and queued MRS writes, the fallback and the recovery routine, and
+compares the errors with ``ERR_COUNT`` and ``ERR_LAST``. Where an error meets
+a queued release, the model reads from the next MRS on the bus whether the
+recovery still owned the window.
+
+In every top-level test the invariants module asserts that no code changes
+while no window is granted (``CodesStableWithoutWindow``) and that the codes
+have held for ``SETTLE`` cycles, with none changing as it falls, when a
+granted request falls (``SettledBeforeRelease``). Both skip the eight edges
+after a block reset, which may drop a request one edge after the restore.
 
 Note that only ``meet_irq_clear`` pins the meeting cycle itself, through the
 length of the dip of ``irq_o``. The other sweeps show that a read returns one
@@ -526,11 +555,14 @@ Test                        Not run in                   Reason
 ``meet_abort_swap``
 ``release_then_wait``,      ``_nopatch``, ``_bare``      They run their microcode from a patch image.
 ``release_order``,
-``wb_overflow``
+``wb_overflow``,
+``release_setting_race_*``,
+``block_end_tag``,
+``idle_wait_overlay``
 ``train_*``, ``track_*``,   ``_nopatch``, ``_noecc``,    Long runs. What depends on the build is the lane
 ``refresh_hold_overrun``,   ``_bare``                    count and the mask, which ``wl_basic``,
-``update_apply``                                         ``train_full_ecc_off`` and ``update_apply_ecc_off``
-                                                         of the default list cover.
+``update_apply``,                                        ``train_full_ecc_off`` and ``update_apply_ecc_off``
+``wait_bound``                                           of the default list cover.
 ``wl_basic_corner``,        ``_nopatch``, ``_noecc``,    The corner truth and the owed-refresh path do not
 ``wl_refresh_owed``         ``_bare``                    depend on the build.
 ``dfi_violation`` with      ``_nopatch``, ``_noecc``,    The halt path does not depend on the build.
