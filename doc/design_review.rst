@@ -3,10 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
-R8 came from the top-level tests and changed the design as stated. R9
-corrected a test, and R10 to R12 came with the rules for releases, waits
-and block ends.
+faults they could show. A second reading of the plan added the cases R1 to R5, the cases R6 to
+R8 came from the top-level tests and R9 from the known issues, and each
+changed the design as stated. R10 corrected a test, and R11 and R12 came
+with the rules for bounded waits and block ends.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -190,6 +190,24 @@ listed in the known issues.
      - Assertion ``TypeStableWhileLow``; the port checks of every top-level
        test
    * - R9
+     - A setting write accepted in the cycle of a window release reaches the
+       controller with no settling time. Holding setting writes while a
+       release is queued instead deadlocks the microcode when the write sits
+       ahead of the checkpoint that the release waits for.
+     - High
+     - The settings are frozen from the push of ``WREL`` until the release
+       pops. The context guard refuses a microcode write in that span with a
+       WINDOW error, so the sequencer never stalls on it, and holds an edge
+       write until the window has ended. SETTLE counts from every code
+       change, the restore after an error included.
+     - ``dce_unit`` and ``ctx_unit`` (a write in each cycle from two before
+       to two after the release); assertions ``ReleaseSettled``,
+       ``NoChangeAtRelease`` and ``LiveHeldOutsideWindow``; the ``dce_rel``
+       proof; ``top_release_setting_race_m2`` to ``_p3`` (writes two and
+       one words ahead of the WREL, one to three behind it, in an update and
+       a training window); assertion ``SettledBeforeRelease`` of the
+       testbench in every top-level test
+   * - R10
      - ``top_swap_back_to_back_track`` expected no window request and the
        DRAM out of MPR mode right after each job. A tracking tick that comes
        during a job stays pending and is taken at the next idle wait, and its
@@ -199,18 +217,6 @@ listed in the known issues.
      - With tracking on, the end-of-job checks wait until 64 quiet cycles
        have passed, accepting only a tracking request meanwhile.
      - ``top_swap_back_to_back_track`` (five seeds run)
-   * - R10
-     - A setting write executed right behind the WREL lands at the PHY one
-       cycle before the request falls, so the controller gets no settling
-       time.
-     - High
-     - The settings are frozen from the WREL until the window ends, and a
-       setting write in that span is a WINDOW error. The release waits
-       ``SETTLE`` after the last code change, the restore included.
-     - ``top_release_setting_race_m2`` to ``_p3`` (writes two and one words
-       ahead of the WREL, one to three behind it, in an update and a
-       training window); assertion ``SettledBeforeRelease`` in every
-       top-level test
    * - R11
      - A WAITE for an event that never comes hangs the sequencer, because
        the timeout counter holds while a wait waits.
