@@ -166,6 +166,8 @@ package cpt_tlm_pkg;
     int unsigned code_log[NumClasses][MaxBits][$];
     int unsigned mrs_count;
     int unsigned paybacks;
+    // Write-eye sweeps of the running job; a retry starts its Vref steps again
+    int unsigned weye_steps;
 
     // Recorded transactions, checker errors and disagreements with the observations
     tlm_write_t  log[$];
@@ -322,6 +324,7 @@ package cpt_tlm_pkg;
         fell_back = 1'b1;
       end
       events_pending[EvSweep] = 1'b0;
+      weye_steps = 0;
       pausing = 1'b0;
       paused = 1'b0;
       setc_armed = 1'b0;
@@ -380,6 +383,7 @@ package cpt_tlm_pkg;
       fell_back = 1'b0;
       checkpoint_at = 0;
       tracked = 1'b0;
+      weye_steps = 0;
       mrs_count = 0;
       paybacks = 0;
     endfunction
@@ -472,7 +476,7 @@ package cpt_tlm_pkg;
     // (seen). A Vref step of the write eye is visible only as its scan word, which
     // holds the smallest window over the lanes, so every lane reads that window.
     function void load_sweep(int unsigned mode);
-      int unsigned count = sweeps[mode & 3];
+      int unsigned count = weye_steps;
       case (mode)
         SweepLevel: begin
           foreach (edge_lane[l]) edge_lane[l] = seen[ResWlBase+l] & LaneFields;
@@ -495,6 +499,7 @@ package cpt_tlm_pkg;
             foreach (edge_vref_bit[b]) edge_vref_bit[b] = seen[ResWeBit+b] & BitFields;
           end
           swept[PhyWrDq] = 1'b1;
+          weye_steps++;
         end
         default: ;
       endcase
