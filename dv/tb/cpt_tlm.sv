@@ -49,7 +49,7 @@ package cpt_tlm_pkg;
 
   localparam int unsigned NumClasses = 5;
 
-  // Bounds of the modeled recovery: errors in one span and buffer entries per block
+  // Errors the model follows through recovery in one span before it gives up
   localparam int unsigned MaxSpanErrors = 16;
 
   // Documented fields of the edge unit's words
