@@ -5,7 +5,8 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan added the cases R1 to R5, the cases R6 to
 R8 came from the top-level tests and R9 from the known issues, and each
-changed the design as stated.
+changed the design as stated. R10 corrected a test, and R11 and R12 came
+with the rules for bounded waits and block ends.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -202,4 +203,34 @@ listed in the known issues.
      - ``dce_unit`` and ``ctx_unit`` (a write in each cycle from two before
        to two after the release); assertions ``ReleaseSettled``,
        ``NoChangeAtRelease`` and ``LiveHeldOutsideWindow``; the ``dce_rel``
-       proof; ``top_release_setting_race``
+       proof; ``top_release_setting_race_m2`` to ``_p3`` (writes two and
+       one words ahead of the WREL, one to three behind it, in an update and
+       a training window); assertion ``SettledBeforeRelease`` of the
+       testbench in every top-level test
+   * - R10
+     - ``top_swap_back_to_back_track`` expected no window request and the
+       DRAM out of MPR mode right after each job. A tracking tick that comes
+       during a job stays pending and is taken at the next idle wait, and its
+       request waits for the job's release (R6), so a tracking window
+       legitimately follows the job. The test was wrong, not the design.
+     - Low
+     - With tracking on, the end-of-job checks wait until 64 quiet cycles
+       have passed, accepting only a tracking request meanwhile.
+     - ``top_swap_back_to_back_track`` (five seeds run)
+   * - R11
+     - A WAITE for an event that never comes hangs the sequencer, because
+       the timeout counter holds while a wait waits.
+     - High
+     - Every WAITE but the idle loop's is bounded by ``WAIT_LIMIT`` and
+       raises TIMEOUT at its PC. An idle wait outside the protected range is
+       ILLEGAL.
+     - ``top_wait_bound`` (the sweep waits of commands 1 to 4, the tracking
+       pass, a limit kept small, idle waits at a limit of 1);
+       ``top_idle_wait_overlay``
+   * - R12
+     - A CALL of another block at the same body position passes the body
+       count, and the error shows only after the subroutine returns.
+     - Medium
+     - Block-ending words carry the low byte of their block's S, checked
+       against Sreg as the word leaves decode.
+     - ``top_block_end_tag``

@@ -32,9 +32,10 @@ Control-flow checking
   ``fault_campaign``, 99.9% are detected within ``CFC_TIMEOUT``, which meets
   the 95% target, but three PC upsets are detected late (83 to 410 cycles)
   and six are missed. In most of them the PC lands on a word of another block
-  at the same body position. A wrong CALL is caught only after the
-  subroutine returns, and a wrong WAITE for an event that never comes hangs
-  the sequencer undetected because the timer holds while waiting.
+  at the same body position. The campaign predates the block-end tags and
+  the event wait bound, which now catch a wrong CALL at the call and a WAITE
+  for an event that never comes at ``WAIT_LIMIT`` (``top_block_end_tag``,
+  ``top_wait_bound``), and it has not been run since.
 * A RET of another block at the right body position, a jump or return within
   one entry class and a call onto the recovery vector pass every check. The
   microcode document names the class limit, the other two are not named
@@ -45,17 +46,17 @@ Control-flow checking
 Top-level tests
 ---------------
 
+* ``top_release_setting_race_p1``, ``_p2``, ``_p3`` and ``_p1_noecc`` fail
+  on one check: the WINDOW error of a setting write behind the WREL is
+  logged in ``ERR_LAST`` with the PC of the word after the MOVW. The error
+  count, the restore, the fallback, the retry and the settled codes at every
+  release are as specified.
+
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
   ECC, gets its words overwritten (with 0) where the microcode document says
   they keep their old values. ``top_wl_basic_ecc_off`` runs the same check
   with ``+TLM_WAIVE_LANE_WORDS``, which reports these words as notes.
-* ``top_swap_back_to_back_track`` fails: with tracking enabled, the test
-  expects no window request and the DRAM out of MPR mode right after each
-  job, but the tracking pass that was pending during the job is now taken at
-  the idle wait that follows it, so its window is open when the test looks.
-  The test's expectation predates the rule that a request waits for a queued
-  release.
 * At the reset values of ``TRACK_INTERVAL`` (40,000) and
   ``TRACK_HYSTERESIS`` (2) tracking cannot follow a drift of one tap per
   40,000 cycles. ``top_track_drift`` programs an interval of 10,000 and says

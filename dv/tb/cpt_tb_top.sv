@@ -198,6 +198,8 @@ module tb
     $display("[tb] windows: training %0d tracking %0d update %0d, withdrawn %0d/%0d/%0d, releases checked %0d",
              u_mc.windows[0], u_mc.windows[1], u_mc.windows[2], u_mc.withdrawn[0], u_mc.withdrawn[1],
              u_mc.withdrawn[2], u_mc.releases_checked);
+    $display("[tb] releases: %0d checked for settled codes, fewest stable cycles %0d",
+             dut.u_tb_invariants.releases_checked, dut.u_tb_invariants.settle_min_seen);
     $display("[tb] traffic: controller %0d commands, block %0d commands, %0d refreshes, %0d captures",
              u_mc.mc_commands, u_mc.block_commands, u_phy.u_rank.refreshes, u_phy.captures);
     if (total_errors() == 0) begin
@@ -317,6 +319,7 @@ module tb
   `include "test_train.svh"
   `include "test_swap.svh"
   `include "test_recovery.svh"
+  `include "test_release.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -385,6 +388,10 @@ module tb
       "release_order": test_release_order();
       "wb_overflow": test_wb_overflow();
       "reset_in_track": test_reset_in_track();
+      "release_setting_race": test_release_setting_race();
+      "wait_bound": test_wait_bound();
+      "block_end_tag": test_block_end_tag();
+      "idle_wait_overlay": test_idle_wait_overlay();
       default: tb_fail($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();
