@@ -351,17 +351,20 @@ module cpt_dce
               release_win |-> !set_change_i && (5'(settle_age_q) + 5'd1 >= 5'(cfg_i.settle)))
 
   // A release at the head of a granted window with committed codes goes out
-  // within the hold clear, nine refreshes with their timings, one precharge,
-  // the window-end timings, SETTLE and the captures of the last bursts
+  // within one precharge, the window-end timings, SETTLE and the captures of
+  // the last bursts, counted over the cycles in which no refresh is owed.
+  // The payback itself can take many tRFC when tREFI is short, because
+  // refreshes fall due while it runs.
   logic [15:0] release_wait_q;
   logic [15:0] release_bound;
   logic        release_waits;
 
-  assign release_waits = head.valid && (head.op == DceRelease) && granted && !dirty_i;
+  assign release_waits = head.valid && (head.op == DceRelease) && granted && !dirty_i &&
+                         (owed == '0);
   assign release_bound = 16'd16 + 16'(cfg_i.settle) + 16'(cfg_i.capture_timeout) +
-                         16'd10 * (16'(cfg_i.t_rfc) + 16'(cfg_i.t_rp) + 16'(cfg_i.t_ras) +
-                                   16'(cfg_i.t_rtp) + 16'(cfg_i.t_wr) + 16'(cfg_i.t_mod) +
-                                   16'(cfg_i.t_mrd) + 16'(cfg_i.t_wtr_l) + 16'(cfg_i.t_wlo) + 16'd4);
+                         16'd2 * (16'(cfg_i.t_rfc) + 16'(cfg_i.t_rp) + 16'(cfg_i.t_ras) +
+                                  16'(cfg_i.t_rtp) + 16'(cfg_i.t_wr) + 16'(cfg_i.t_mod) +
+                                  16'(cfg_i.t_mrd) + 16'(cfg_i.t_wtr_l) + 16'(cfg_i.t_wlo));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
