@@ -136,9 +136,8 @@ deliberate deadlock in the gate fails at cycle 41). The progress count holds
 while the codes are dirty, because only the microcode's checkpoint clears
 them. The unit assertion ``ReleaseProgress`` counts only the cycles in which
 no refresh is owed as well, because at a short ``T_REFI`` refreshes fall due
-while the debt is paid back (``top_refresh_hold_overrun`` pays for about
-3,700 cycles), and it bounds the rest by the timing registers, SETTLE and
-``CAPTURE_TIMEOUT``.
+while the debt is paid back (as in ``top_refresh_hold_overrun``), and it
+bounds the rest by the timing registers, SETTLE and ``CAPTURE_TIMEOUT``.
 
 Measured with ``make formal`` (six harnesses, thirteen tasks, four at a time):
 
