@@ -105,9 +105,10 @@ Harness         Property                                                        
                 settings are frozen while a release is queued, no code changes in     ``FrozenWhileQueued``,
                 the cycle after the release or outside a granted window.              ``NoChangeAtRelease``,
                                                                                       ``NoChangeOutsideWindow``
-``dce_rel``     Progress: a release at the head of a granted window with the codes    ``ReleaseProgress``
-(``bmc``)       committed goes out within 1 + 2 + 9 (T + 1) + 2 (T + 1) + SETTLE
-                + 3 + 4 cycles, T being the largest timing (36 cycles at T = 1).
+``dce_rel``     Bounded progress: a release at the head of a granted window with      ``ReleaseProgress``
+                the codes committed goes out within 1 + 2 + 9 (T + 1) + 2 (T + 1)
+                + SETTLE + 3 + 4 cycles, T being the largest timing (36 cycles
+                at T = 1).
 ``pat_queue``   At four entries, captures pop the descriptors in order, each          ``ErrDiscardsAll_A``,
                 exactly once, and a push is refused only when full without a pop.     ``PopInOrder_A``
                 The time-out fires exactly when the head has waited past the
@@ -152,7 +153,10 @@ Harness        Prove       Bounded check  Cover depth  Status
 ``patch``      k = 8       none           48           PASS
 =============  ==========  =============  ===========  ===========
 
-MEASURED_TIME
+The whole target took about 1 minute 50 seconds on four parallel tasks. The
+``dce_rel`` bounded check takes about 110 seconds of that, the ``pat_queue``
+proof about 65 and the ``patch`` cover about 60, because a swap needs a full
+verification pass of at least 44 cycles.
 
 Note that the harnesses name internal registers of their units for the
 induction invariants, so a rename inside a unit breaks its harness. The
