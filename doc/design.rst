@@ -123,7 +123,9 @@ readies are low while ``bursts_busy_i`` is high (the capture interlock). An
 accepted write with ``set_ok_i`` high and ``set_frozen_i`` low updates every
 masked live code at the end of the accept cycle, and ``set_change_o`` pulses in
 the next cycle if any code changed. Any other accepted write changes nothing
-and pulses ``win_err_o``.
+and raises ``win_err_o`` in the accept cycle, while the write is still in the
+sequencer's execute stage, so the checker logs the PC of the MOVW. The engine
+reports a dropped DRAM command the same way.
 
 The engine raises ``set_frozen`` from the cycle it takes a release until the
 release leaves its queue. In that span a sequencer write is taken and refused,
@@ -134,7 +136,7 @@ instead, so the edge unit starts no write until the window has ended, and its
 write is then refused for want of a window.
 
 A write accepted in the cycle of an error is consumed and changes nothing,
-and no ``win_err_o`` follows, because the restore wins. ``set_change_o`` also
+and raises no ``win_err_o``, because the restore wins. ``set_change_o`` also
 pulses after a restore that changes a live code, so SETTLE counts from it.
 ``dirty_o`` is registered from the next-state values, so it is exact in every
 cycle: it is high exactly when a live code differs from its committed copy.
