@@ -3,9 +3,10 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
-faults they could show. A second reading of the plan added the cases R1 to R5, and the cases R6 to
-R13 came from the top-level tests and changed the design as stated. R9
-corrected a test.
+faults they could show. A second reading of the plan added the cases R1 to R5, the cases R6 to
+R8 and R13 to R16 came from the top-level tests and R9 from the known
+issues, and each changed the design as stated. R10 corrected a test, and R11
+and R12 came with the rules for bounded waits and block ends.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
 listed in the known issues.
@@ -189,6 +190,24 @@ listed in the known issues.
      - Assertion ``TypeStableWhileLow``; the port checks of every top-level
        test
    * - R9
+     - A setting write accepted in the cycle of a window release reaches the
+       controller with no settling time. Holding setting writes while a
+       release is queued instead deadlocks the microcode when the write sits
+       ahead of the checkpoint that the release waits for.
+     - High
+     - The settings are frozen from the push of ``WREL`` until the release
+       pops. The context guard refuses a microcode write in that span with a
+       WINDOW error, so the sequencer never stalls on it, and holds an edge
+       write until the window has ended. SETTLE counts from every code
+       change, the restore after an error included.
+     - ``dce_unit`` and ``ctx_unit`` (a write in each cycle from two before
+       to two after the release); assertions ``ReleaseSettled``,
+       ``NoChangeAtRelease`` and ``LiveHeldOutsideWindow``; the ``dce_rel``
+       proof; ``top_release_setting_race_m2`` to ``_p3`` (writes two and
+       one words ahead of the WREL, one to three behind it, in an update and
+       a training window); assertion ``SettledBeforeRelease`` of the
+       testbench in every top-level test
+   * - R10
      - ``top_swap_back_to_back_track`` expected no window request and the
        DRAM out of MPR mode right after each job. A tracking tick that comes
        during a job stays pending and is taken at the next idle wait, and its
@@ -198,7 +217,24 @@ listed in the known issues.
      - With tracking on, the end-of-job checks wait until 64 quiet cycles
        have passed, accepting only a tracking request meanwhile.
      - ``top_swap_back_to_back_track`` (five seeds run)
-   * - R10
+   * - R11
+     - A WAITE for an event that never comes hangs the sequencer, because
+       the timeout counter holds while a wait waits.
+     - High
+     - Every WAITE but the idle loop's is bounded by ``WAIT_LIMIT`` and
+       raises TIMEOUT at its PC. An idle wait outside the protected range is
+       ILLEGAL.
+     - ``top_wait_bound`` (the sweep waits of commands 1 to 4, the tracking
+       pass, a limit kept small, idle waits at a limit of 1);
+       ``top_idle_wait_overlay``
+   * - R12
+     - A CALL of another block at the same body position passes the body
+       count, and the error shows only after the subroutine returns.
+     - Medium
+     - Block-ending words carry the low byte of their block's S, checked
+       against Sreg as the word leaves decode.
+     - ``top_block_end_tag``
+   * - R13
      - Firmware's lane mask is written while a leveling or gate sweep runs.
        The lane that joins is swept from that point on, takes trial codes,
        and its result carries the transition state of an earlier sweep.
@@ -209,7 +245,7 @@ listed in the known issues.
      - ``patedge_unit`` (mask written mid-sweep); ``top_sweep_lane_join``,
        ``top_sweep_lane_join_gate`` (the lane joins at the start and half
        way)
-   * - R11
+   * - R14
      - Every training job writes the result words of all five lanes, so a
        lane outside the mask, or lane 4 of a build without ECC, loses its
        words (they become 0 or a stale result of the edge unit).
@@ -220,7 +256,7 @@ listed in the known issues.
        ``top_train_jobs_masked_noecc``, ``top_train_full_ecc_off``; the
        reference model checks the words of every lane outside the mask
        after each training job it follows
-   * - R12
+   * - R15
      - A command written in the cycle the tracking tick fires ends the same
        idle wait. The command runs and the tick is dropped, so that
        interval has no tracking pass.
@@ -231,7 +267,7 @@ listed in the known issues.
      - ``top_meet_track_with_cmd``; ``top_track_tick_with_cmd``
        (the command at every offset from 0 to 100 cycles ahead of the
        tracking request)
-   * - R13
+   * - R16
      - At the reset values of ``TRACK_INTERVAL`` and ``TRACK_HYSTERESIS``
        tracking cannot follow a drift of one tap per 40,000 cycles. The read
        DQ and gate codes fall 7 and 6 taps behind the truth.

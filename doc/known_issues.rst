@@ -74,10 +74,6 @@ Top-level tests
 Design
 ------
 
-* A setting write accepted in the very cycle of a window release reaches the
-  controller with no settling time. Holding setting writes while a release is
-  at the head of the command queue would close this, but risks a deadlock
-  with a write queued behind it, and is not done.
 * The ROM holds 1,982 of its 2,048 words, so a larger ROM routine must come
   from the patch overlay.
 * The unit test never sends a descriptor in the cycle the descriptor queue

@@ -82,12 +82,11 @@ module cpt_dce
   logic                      full;
   logic                      pop;
   dce_req_t                  head;
-  logic                      release_queued_q;
+  logic      [QueueCntW-1:0] releases_q;
+  logic                      release_queued;
   logic                      release_coming_q;
   logic                      release_push;
   logic                      release_pop;
-  logic                      frozen_q;
-  logic                      win_err_q;
 
   // Issue, banks, timing, refresh
   dce_slot_t                 issue;
@@ -164,58 +163,44 @@ module cpt_dce
   assign accept = req.valid && alive_q && !full;
 
   // A DRAM command needs a PHY-master window that no queued release will end
-  assign drop = is_dram_op(req.op) && !(own && !release_queued_q);
+  assign drop = is_dram_op(req.op) && !(own && !release_queued);
   assign push = accept && !drop;
   assign release_push = push && (req.op == DceRelease);
   assign release_pop = pop && (head.op == DceRelease);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      release_queued_q <= 1'b0;
+      releases_q <= '0;
       release_coming_q <= 1'b0;
-      win_err_q <= 1'b0;
     end else begin
       // From the release's push until the window ends
       if (err_i.valid || release_win) begin
         release_coming_q <= 1'b0;
-      end else if (push && (req.op == DceRelease)) begin
+      end else if (release_push) begin
         release_coming_q <= 1'b1;
       end
 
-      if (err_i.valid || (pop && (head.op == DceRelease))) begin
-        release_queued_q <= 1'b0;
-      end else if (push && (req.op == DceRelease)) begin
-        release_queued_q <= 1'b1;
+      // Releases in the queue
+      if (err_i.valid) begin
+        releases_q <= '0;
+      end else begin
+        releases_q <= releases_q + QueueCntW'(release_push) - QueueCntW'(release_pop);
       end
-      win_err_q <= (accept && drop) || req_err;
     end
   end
 
-  assign win_err_o = win_err_q;
+  assign release_queued = (releases_q != '0);
+  // A dropped command is reported in its accept cycle, while it is still in
+  // the sequencer's execute stage, so the checker logs its own PC
+  assign win_err_o = (accept && drop) || req_err;
 
-  // Settings freeze
-  //
   // A setting write that lands after the release is queued would reach the
   // controller without its SETTLE, because the release may go out in the same
-  // cycle. From the push cycle on the guard refuses the sequencer's writes (a
-  // WINDOW error) and holds the edge unit's, until the release pops. An error
-  // drops the release and ends the freeze; its restore loads the settle timer
-  // like any code change, and the recovery queues a new release.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      frozen_q <= 1'b0;
-    end else begin
-      if (err_i.valid) begin
-        frozen_q <= 1'b0;
-      end else if (release_push) begin
-        frozen_q <= 1'b1;
-      end else if (release_pop) begin
-        frozen_q <= 1'b0;
-      end
-    end
-  end
-
-  assign set_frozen_o = frozen_q || release_push;
+  // cycle. So from the push cycle until the release pops the guard refuses the
+  // sequencer's writes (a WINDOW error) and holds the edge unit's. An error
+  // drops the release; its restore loads the settle timer like any code
+  // change, and the recovery queues a new release.
+  assign set_frozen_o = release_queued || release_push;
 
   cpt_dce_queue u_queue (
       .clk_i  (clk_i),
@@ -336,10 +321,14 @@ module cpt_dce
 
   `CPT_ASSERT(ReadyOneRequester, !(seq_ready_o && edge_ready_o))
   `CPT_ASSERT(MuxFollowsOwnership, !own |-> (phy_cmd_o == mc_cmd_i))
+  `CPT_ASSERT(MuxEngineWhenOwned, own |-> (phy_cmd_o == eng_cmd))
   `CPT_ASSERT(EngineOnlyOwned, eng_cmd_valid |-> own)
   `CPT_ASSERT(NoPushWhenFull, push |-> !full)
-  `CPT_ASSERT(FrozenUntilRelease, release_queued_q |-> set_frozen_o)
-  `CPT_ASSERT(ReleaseAtHeadOnly, release_win |-> release_pop && frozen_q)
+  `CPT_ASSERT(ReleaseCountBound, releases_q <= QueueCntW'(QueueDepth))
+  `CPT_ASSERT(FrozenWhileQueued, release_queued |-> set_frozen_o)
+  `CPT_ASSERT(ReleaseAtHeadOnly, release_win |-> release_pop && release_queued)
+  `CPT_ASSERT(ReleaseBehindQueue,
+              release_win |-> (owed == '0) && !hold && !any_open && !bursts_busy_i && !dirty_i)
   `CPT_ASSERT(NoChangeAtRelease, release_win |=> !set_change_i)
   `CPT_ASSERT(NoChangeOutsideWindow, set_change_i |-> granted && $past(granted))
 
@@ -360,6 +349,34 @@ module cpt_dce
 
   `CPT_ASSERT(ReleaseSettled,
               release_win |-> !set_change_i && (5'(settle_age_q) + 5'd1 >= 5'(cfg_i.settle)))
+
+  // A release at the head of a granted window with committed codes goes out
+  // within one precharge, the window-end timings, SETTLE and the captures of
+  // the last bursts, counted over the cycles in which no refresh is owed.
+  // The payback itself can take many tRFC when tREFI is short, because
+  // refreshes fall due while it runs.
+  logic [15:0] release_wait_q;
+  logic [15:0] release_bound;
+  logic        release_waits;
+
+  assign release_waits = head.valid && (head.op == DceRelease) && granted && !dirty_i &&
+                         (owed == '0);
+  assign release_bound = 16'd16 + 16'(cfg_i.settle) + 16'(cfg_i.capture_timeout) +
+                         16'd2 * (16'(cfg_i.t_rfc) + 16'(cfg_i.t_rp) + 16'(cfg_i.t_ras) +
+                                  16'(cfg_i.t_rtp) + 16'(cfg_i.t_wr) + 16'(cfg_i.t_mod) +
+                                  16'(cfg_i.t_mrd) + 16'(cfg_i.t_wtr_l) + 16'(cfg_i.t_wlo));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_wait_q <= '0;
+    end else if (err_i.valid || release_win || !head.valid || (head.op != DceRelease)) begin
+      release_wait_q <= '0;
+    end else if (release_waits && (release_wait_q != '1)) begin
+      release_wait_q <= release_wait_q + 1'b1;
+    end
+  end
+
+  `CPT_ASSERT(ReleaseProgress, release_wait_q <= release_bound)
 `endif
   `CPT_ASSERT_KNOWN(OutputsKnown, {set_ok_o, win_idle_o, win_err_o, dfi_err_o, ref_err_o})
 

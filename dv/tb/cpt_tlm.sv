@@ -49,7 +49,7 @@ package cpt_tlm_pkg;
 
   localparam int unsigned NumClasses = 5;
 
-  // Bounds of the modeled recovery: errors in one span and buffer entries per block
+  // Errors the model follows through recovery in one span before it gives up
   localparam int unsigned MaxSpanErrors = 16;
 
   // Documented fields of the edge unit's words
@@ -166,6 +166,8 @@ package cpt_tlm_pkg;
     int unsigned code_log[NumClasses][MaxBits][$];
     int unsigned mrs_count;
     int unsigned paybacks;
+    // Write-eye sweeps of the running job; a retry starts its Vref steps again
+    int unsigned weye_steps;
 
     // Recorded transactions, checker errors and disagreements with the observations
     tlm_write_t  log[$];
@@ -262,6 +264,8 @@ package cpt_tlm_pkg;
     function void check_error(int unsigned cls, string msg, logic [11:0] at = pc);
       tlm_write_t kept[$];
       tlm_error_t entry;
+      int unsigned issued;
+      int unsigned mrs_kept = 0;
       errors++;
       last_error = msg;
       entry.cls = cls;
@@ -284,14 +288,31 @@ package cpt_tlm_pkg;
         end
       end
 
-      // Uncommitted results, status and interrupt-cause words are dropped
+      // Uncommitted results, status and interrupt-cause words are dropped, and so are
+      // queued mode-register writes not yet issued. The queue drains in order, so the
+      // MRS writes the bus has not shown by then are a tail of the predicted ones.
       while (rollback_addr.size() != 0) begin
         results[rollback_addr.pop_back()] = rollback_data.pop_back();
       end
+      issued = 0;
+      foreach (log[i]) begin
+        if (log[i].kind != TxMrs) continue;
+        if (issued < mrs_seen.size() && mrs_seen[issued] == ((log[i].addr << 16) | int'(log[i].data[13:0])) &&
+            issued == mrs_kept) begin
+          mrs_kept++;
+        end
+        issued++;
+      end
+      issued = 0;
       foreach (log[i]) begin
         if (i >= checkpoint_at && (log[i].kind == TxResult || log[i].kind == TxStatus || log[i].kind == TxIrq)) continue;
+        if (log[i].kind == TxMrs) begin
+          issued++;
+          if (issued > mrs_kept) continue;
+        end
         kept.push_back(log[i]);
       end
+      mrs_count = mrs_kept;
       log = kept;
       record(TxError, at, cls);
       checkpoint_at = log.size();
@@ -303,6 +324,7 @@ package cpt_tlm_pkg;
         fell_back = 1'b1;
       end
       events_pending[EvSweep] = 1'b0;
+      weye_steps = 0;
       pausing = 1'b0;
       paused = 1'b0;
       setc_armed = 1'b0;
@@ -361,6 +383,7 @@ package cpt_tlm_pkg;
       fell_back = 1'b0;
       checkpoint_at = 0;
       tracked = 1'b0;
+      weye_steps = 0;
       mrs_count = 0;
       paybacks = 0;
     endfunction
@@ -453,7 +476,7 @@ package cpt_tlm_pkg;
     // (seen). A Vref step of the write eye is visible only as its scan word, which
     // holds the smallest window over the lanes, so every lane reads that window.
     function void load_sweep(int unsigned mode);
-      int unsigned count = sweeps[mode & 3];
+      int unsigned count = weye_steps;
       case (mode)
         SweepLevel: begin
           foreach (edge_lane[l]) edge_lane[l] = seen[ResWlBase+l] & LaneFields;
@@ -476,6 +499,7 @@ package cpt_tlm_pkg;
             foreach (edge_vref_bit[b]) edge_vref_bit[b] = seen[ResWeBit+b] & BitFields;
           end
           swept[PhyWrDq] = 1'b1;
+          weye_steps++;
         end
         default: ;
       endcase

@@ -216,10 +216,14 @@ task automatic wait_bound_job(int unsigned job, string wait_label, bit model, st
     tlm_expect_job(job);
     tlm_model.wait_expiries = 1;
   end
+  // The restore after the expiry may land while bursts wait for their captures
+  u_phy.restore_allowance = 1;
   u_apb.write(RegWaitLimit, 64);
   u_apb.write(RegCmd, job);
   wait_irq_bits(32'd1 << IrqChecker, 400000, causes, seen);
   u_apb.write(RegWaitLimit, WaitLimitReset);
+  wait_cycles(4);
+  u_phy.restore_allowance = 0;
   if (!seen) begin
     tb_fail({what, ": no CHECKER interrupt with WAIT_LIMIT 64"});
     return;
@@ -266,13 +270,13 @@ task automatic test_wait_bound();
   wait_bound_job(JobWl, "wl_wait", 1'b1, "leveling wait");
   check_wl_results(lane_mask_all);
   check_dram_modes();
-  wait_bound_job(JobRg, "rg_wait", 1'b0, "gate wait");
+  wait_bound_job(JobRg, "rg_wait", 1'b1, "gate wait");
   check_gate_results(lane_mask_all);
   check_dram_modes();
-  wait_bound_job(JobReadEye, "re_wait", 1'b0, "read-eye wait");
+  wait_bound_job(JobReadEye, "re_wait", 1'b1, "read-eye wait");
   check_read_results(lane_mask_all);
   check_dram_modes();
-  wait_bound_job(JobWriteEye, "we_wait", 1'b0, "write-eye wait");
+  wait_bound_job(JobWriteEye, "we_wait", 1'b1, "write-eye wait");
   check_write_results(lane_mask_all);
   check_trained_modes();
 
@@ -280,12 +284,17 @@ task automatic test_wait_bound();
   read_err_counts(base);
   u_apb.write(RegRetryLimit, 1);
   u_apb.write(RegErrLimit, 8);
+  tlm_expect_job(JobWl);
+  tlm_model.wait_expiries = 2;
+  u_phy.restore_allowance = 2;
   u_apb.write(RegWaitLimit, 64);
   u_apb.write(RegCmd, JobWl);
   wait_job_causes(400000, "leveling wait kept small", causes, seen);
   u_apb.write(RegWaitLimit, WaitLimitReset);
+  u_phy.restore_allowance = 0;
   if (seen) begin
     finish_job(JobWl, StateFailed, WhyRetry, 32'd1 << IrqChecker, "leveling wait kept small", causes);
+    tlm_check("leveling wait kept small");
     expect_new_errors(base, ErrTimeout, 2, "leveling wait kept small");
     expect_err_last(ErrTimeout, rom_label("wl_wait") + 3, "leveling wait kept small");
     check_trained_modes();
@@ -299,19 +308,27 @@ task automatic test_wait_bound();
   u_mc.ack_delay[1] = 4;
   u_mc.grant_bound[1] = 1000;
   u_apb.write(RegTrackGrantBound, 1000);
+  u_phy.restore_allowance = 1;
   u_apb.write(RegWaitLimit, 64);
   u_apb.write(RegTrackInterval, 3000);
   set_tracking(1'b1);
   wait_irq_bits(32'd1 << IrqChecker, 20000, causes, seen);
   u_apb.write(RegWaitLimit, WaitLimitReset);
+  wait_cycles(4);
+  u_phy.restore_allowance = 0;
   if (!seen) begin
     tb_fail("tracking wait: no CHECKER interrupt with WAIT_LIMIT 64");
   end else begin
     expect_err_last(ErrTimeout, track_pc, "tracking wait");
     clear_irq(causes);
+    start = cycles;
+    while (phymstr_req === 1'b1 && cycles - start < 4000) wait_cycles(1);
+    wait_cycles(2);
     tracking_windows = u_mc.windows[1];
     start = cycles;
     while (u_mc.windows[1] < tracking_windows + 3 && cycles - start < 40000) wait_cycles(1);
+    $display("[tb] tracking wait: %0d tracking windows up to the expiry, %0d after it", tracking_windows,
+             u_mc.windows[1] - tracking_windows);
     if (u_mc.windows[1] < tracking_windows + 3) tb_fail("tracking wait: fewer than 3 tracking windows after the expiry");
   end
   set_tracking(1'b0);
@@ -388,5 +405,51 @@ task automatic test_block_end_tag();
   clean_wl_job("job after the fallback", marker, overlay_pcs, 1'b0);
   if (overlay_pcs != 0) tb_fail("PC seen in the overlay after the fallback");
   expect_new_errors(base, ErrBlockLen, 1, "job after the fallback");
+  wait_cycles(500);
+endtask
+
+// An idle wait outside the protected range: ILLEGAL at its decode, so the job's
+// DONE in the same block is dropped and the ROM retries the job
+task automatic test_idle_wait_overlay();
+  phex_t image;
+  int unsigned base[NumErrClasses];
+  int unsigned windows_before;
+  logic [31:0] causes;
+  logic [31:0] status;
+  int waite;
+  bit ok;
+  bit seen;
+  bringup(1'b1);
+  load_patch("rel_wait", 1, image, ok);
+  if (!ok) return;
+  waite = phex_find(image, OpWaitEvent);
+  if (waite < 0) begin
+    tb_fail("rel_wait: no WAITE");
+    return;
+  end
+  image[PhexImageBase+waite][25] = 1'b1;
+  image[PhexImageBase+waite] = with_parity(image[PhexImageBase+waite]);
+  image[3] = phex_crc(image);
+  install_patch(image, "rel_wait with an idle wait");
+  tlm_set_patch(image);
+
+  read_err_counts(base);
+  windows_before = u_mc.windows[0];
+  u_apb.write(RegIrqEnable, IrqJobMask | IrqErrorMask);
+  tlm_expect_job(JobWl);
+  u_apb.write(RegCmd, JobWl);
+  wait_job_causes(800000, "idle wait in the overlay", causes, seen);
+  if (!seen) return;
+  finish_job(JobWl, StateDone, 0, (32'd1 << IrqChecker) | (32'd1 << IrqPatchFallback), "idle wait in the overlay",
+             causes);
+  tlm_check("idle wait in the overlay");
+  expect_new_errors(base, ErrIllegal, 1, "idle wait in the overlay");
+  expect_err_last(ErrIllegal, int'(OvlBase) + waite, "idle wait in the overlay");
+  read_patch_status(status);
+  if (status[3:0] != PatchStateFallback || status[9]) tb_fail($sformatf("idle wait in the overlay: PATCH_STATUS 0x%03h", status));
+  if (u_mc.windows[0] - windows_before != 2) tb_fail($sformatf("idle wait in the overlay: %0d training windows, expected 2",
+                                                               u_mc.windows[0] - windows_before));
+  check_wl_results(lane_mask_all);
+  check_dram_modes();
   wait_cycles(500);
 endtask
