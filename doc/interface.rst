@@ -463,6 +463,14 @@ the job from the step recorded in its last committed progress record, up to
 after the release. Errors of classes 9 to 12 never cause a
 fallback, and ABORT is not counted as a fault.
 
+An error that comes before a job has committed its first progress record
+(for example just after the idle wait took the command) leaves no job to
+retry. The recovery routine then reports job 0 as failed with reason 4 (with
+no job end, so the consecutive error count goes on), so every command gets a
+status, and firmware issues the command again. An error in a tracking pass
+is not reported this way, because the next tracking interval runs the pass
+again.
+
 Checkpoints
 ~~~~~~~~~~~
 

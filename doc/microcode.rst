@@ -281,11 +281,12 @@ Word         Job       Contents
                        write DQ code placed
 0x70 + k     4         Scan of VrefDQ step k (k = 0 to 15): [5:0] value, [14:8]
                        smallest window over the lanes; 0x80 holds the repeat pass
-0xF0         all       Progress record, 0 when no job runs
+0xF0         all       Progress record, 0 when no job or tracking pass runs
 ===========  ========  ==============================================================
 
 The progress record holds [7:0] the job code, [15:8] the step of the running
-routine (1 started, 2 window granted, 3 results written, 4 settings applied),
+routine (1 started, 2 window granted, 3 results written, 4 settings applied,
+5 tracking pass with job code 0),
 [23:16] the stage reached and [31:24] the stage to stop at. Stages count the
 routines of the training sequence already completed: 0 none, 1 leveling,
 2 gate, 3 read eye, 4 write eye.
@@ -482,10 +483,21 @@ may hold a trained value that ``PARAM6`` lacks. The routine releases any
 window it owns and waits, polling every 64 cycles for at most 64 polls,
 until the window has ended. Then, in this order: at ``ERR_LIMIT``
 consecutive errors it writes FAILED with reason 6 and halts; after an abort
-it ends the job as failed with reason 5; with no job running it returns to
-the idle loop; while the count is at most ``RETRY_LIMIT`` it restarts the
-job of the record, and full training resumes at its recorded stage;
+it ends the job as failed with reason 5; after an error in a tracking pass
+it returns to the idle loop; with no record at all it reports job 0 as
+failed with reason 4; while the count is at most ``RETRY_LIMIT`` it restarts
+the job of the record, and full training resumes at its recorded stage;
 otherwise it ends the job as failed with reason 4.
+
+A tracking pass marks the record with job 0 and step 5 while it runs, so it
+is told apart from an empty record. The empty record covers an error that
+comes after the idle wait has taken a command and before the job has
+committed its first progress record. The command event is gone by then, so
+without the failed status firmware would wait for an answer that never
+comes. Firmware that sees job 0 fail after writing ``CMD`` writes the command
+again. An error while the sequencer idles with no command gives the same
+status. That report carries no job end, so the consecutive error count goes
+on toward ``ERR_LIMIT``.
 
 Budgets
 -------

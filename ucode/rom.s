@@ -89,7 +89,21 @@ rec_abort_check:
 
 rec_job_check:
     cmpi r12, JOB_NONE
+    br nz, rec_retry_check
+
+; A tracking pass marks the record and is not retried
+rec_track_check:
+    cmpi r13, STEP_TRACK << 8
     br z, idle_return
+
+; With no record the idle wait may have taken a command that no job has
+; recorded yet, so firmware gets job 0 as failed. No job end, so the error
+; count goes on toward the halt.
+rec_lost:
+    li r2, ST_FAILED | WHY_ERROR
+    stat status, r2
+    stat irq, IRQ_FAILED
+    jmp idle_return
 
 rec_retry_check:
     movr r2, regs.retry_limit
@@ -1331,6 +1345,8 @@ apply_commit:
 ; around its probes itself.
 
 job_track:
+    li r1, STEP_TRACK << 8
+    rwr RES_PROGRESS(r0), r1
     movr r1, regs.param7
     movw edge.lane_mask, r1
     li r1, MPR_PATTERN
@@ -1347,7 +1363,7 @@ job_track:
     wreq tracking, r2
 
 trk_granted:
-    br nogrant, idle_return
+    br nogrant, trk_done
 
 trk_enter:
     track
@@ -1361,4 +1377,5 @@ trk_exit:
     waitt 1
 
 trk_done:
+    rwr RES_PROGRESS(r0), r0
     jmp idle_return
