@@ -1049,6 +1049,8 @@ module tb_cpt_fault;
   int unsigned n_unrecorded;
   int unsigned n_record_bad;
   int unsigned n_lost;
+  int unsigned n_failed_zero;
+  localparam logic [15:0] FailedJobZero = 16'h4300;
   int unsigned clean_runs;
   int unsigned clean_errors;
   int unsigned misses_listed;
@@ -1176,16 +1178,22 @@ module tb_cpt_fault;
     end
     if (out.fallback && out.retry_ovl)
       fail($sformatf("%s: overlay fetched after the fallback", where));
-    // With no job code committed the recovery goes back to idle. A job whose
-    // command was taken but that reported nothing before the error is lost.
+    // With no job code committed the ROM's recovery answers the command as
+    // failed job 0 (reason 4), so firmware can issue it again. Any other
+    // status of such a run means the command was lost.
     if (!out.job_recorded) begin
       n_unrecorded++;
       if (out.retry_status != gold_status) begin
-        n_lost++;
-        $display("%s", $sformatf(
-                           {"[fault] note: %s: %s at cycle %0d before a job code was committed, ",
-                            "command lost (status %08h, clean run %08h)"}, where, class_label(
-                             out.detect_class), out.detect_cycle, out.retry_status, gold_status));
+        if (is_rom_image && (out.retry_status[15:0] == FailedJobZero)) begin
+          n_failed_zero++;
+        end else begin
+          n_lost++;
+          $display("%s", $sformatf(
+                             {"[fault] note: %s: %s at cycle %0d before a job code was committed, ",
+                              "command lost (status %08h, clean run %08h)"}, where, class_label(
+                               out.detect_class), out.detect_cycle, out.retry_status, gold_status));
+          if (is_rom_image) fail($sformatf("%s: the ROM left a taken command with no status", where));
+        end
       end
       return;
     end
@@ -1550,9 +1558,9 @@ module tb_cpt_fault;
              $sformatf(
                  {"[fault] patched runs with an error: %0d fell back (%0d retried jobs ",
                   "finished on the ROM), %0d kept the patch (%0d finished), %0d with no job code ",
-                  "committed (back to idle, %0d of them with the command lost), %0d with a record ",
-                  "of the wrong path"}, n_fallback, n_retry_rom, n_kept_patch, n_retry_patched,
-                   n_unrecorded, n_lost, n_record_bad));
+                  "committed (%0d of them answered as failed job 0, %0d with the command lost), ",
+                  "%0d with a record of the wrong path"}, n_fallback, n_retry_rom, n_kept_patch,
+                   n_retry_patched, n_unrecorded, n_failed_zero, n_lost, n_record_bad));
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1738,6 +1746,7 @@ module tb_cpt_fault;
     n_unrecorded = 0;
     n_record_bad = 0;
     n_lost = 0;
+    n_failed_zero = 0;
     n_sreg_masked = 0;
     n_sreg_none = 0;
     trace_index = '1;
