@@ -46,12 +46,6 @@ Control-flow checking
 Top-level tests
 ---------------
 
-* ``top_release_setting_race_p1``, ``_p2``, ``_p3`` and ``_p1_noecc`` fail
-  on one check: the WINDOW error of a setting write behind the WREL is
-  logged in ``ERR_LAST`` with the PC of the word after the MOVW. The error
-  count, the restore, the fallback, the retry and the settled codes at every
-  release are as specified.
-
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
   ECC, gets its words overwritten (with 0) where the microcode document says
