@@ -46,6 +46,11 @@ Control-flow checking
 Top-level tests
 ---------------
 
+* ``top_wait_bound`` runs out the sweep wait of commands 1 to 4 and of the
+  tracking pass, but not the wait in ``sweep_pause``, which follows a
+  refresh-owed event and lasts one sweep point. No ``WAIT_LIMIT`` lies
+  between the two waits at the specification's limits, so that wait is not
+  run out by any top-level test.
 * ``top_wl_lane_words`` fails: every training job writes the result words of
   all five lanes, so a lane outside the mask, or lane 4 of a build without
   ECC, gets its words overwritten (with 0) where the microcode document says
