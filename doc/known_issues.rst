@@ -63,6 +63,11 @@ Top-level tests
   edge unit's results from the words the job leaves in the result RAM, so the
   words of a lane inside the mask are checked against the rank model's truth
   by the tests, not by the model.
+* ``top_wait_bound`` runs out the sweep wait of commands 1 to 4 and of the
+  tracking pass, but not the wait in ``sweep_pause``, which follows a
+  refresh-owed event and lasts one sweep point. No ``WAIT_LIMIT`` lies
+  between the two waits at the specification's limits, so that wait is not
+  run out by any top-level test.
 * The PHY model reports any code change while a burst waits for its capture,
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
