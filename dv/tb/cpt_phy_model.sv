@@ -67,6 +67,8 @@ module cpt_phy_model
   longint      drift_start = 0;
   bit          noise_enable = 1'b1;
   int unsigned drop_captures = 0;
+  // Captures to return with no command outstanding, one per free cycle
+  int unsigned stray_captures = 0;
   // Code changes with bursts outstanding that a test expects from error restores
   int unsigned restore_allowance = 0;
   bit          verbose = 1'b0;
@@ -484,6 +486,12 @@ module cpt_phy_model
         cap_gate_o <= cap.gate;
         captures++;
       end
+    end
+    if (!cap_next && stray_captures > 0 && pending.size() == 0) begin
+      stray_captures--;
+      cap_next = 1'b1;
+      cap_data_o <= '0;
+      cap_gate_o <= '0;
     end
     cap_valid_o <= cap_next;
     // Probe codes inside a window are trials, so only settled codes count

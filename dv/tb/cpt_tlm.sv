@@ -336,6 +336,15 @@ package cpt_tlm_pkg;
       jump(RecoveryVector);
     endfunction
 
+    // An error of class 9 to 11 that a test provoked at an idle wait. Its recovery
+    // is not run here, only counted, so that the next span's recovery decisions
+    // start from the checker registers the hardware holds.
+    function void count_error(int unsigned cls);
+      err_count[cls]++;
+      consecutive++;
+      last_class = cls;
+    endfunction
+
     // Window kind as the recovery routine reads it. After an error behind a WREL the
     // recovery writes MR1 back only if the window was still held, so the next mode-register
     // write on the bus tells which way it went. An update window looks the same either
@@ -633,7 +642,8 @@ package cpt_tlm_pkg;
       header_step = 0;
     endfunction
 
-    // DRAM commands need a training or tracking window
+    // DRAM commands need a training or tracking window. A command refused here is
+    // never issued, so the caller records nothing after the error.
     function void need_bus(string what);
       if (win_kind != WinTraining && win_kind != WinTracking) begin
         check_error(ErrWindow, $sformatf("%s outside a training or tracking window", what));
@@ -826,6 +836,7 @@ package cpt_tlm_pkg;
         end
         OpMrs: begin
           need_bus("MRS");
+          if (errors != errors_at) return 1'b1;
           record(TxMrs, word[24:22], word[25] ? 32'(rs_value[13:0]) : 32'(word[13:0]));
           mrs_count++;
         end
@@ -835,12 +846,14 @@ package cpt_tlm_pkg;
             DcmdHoldClr: hold = 1'b0;
             default: begin
               need_bus("DRAM command");
+              if (errors != errors_at) return 1'b1;
               record(TxDcmd, word[25:22], {word[21:18], 28'(rt_value)});
             end
           endcase
         end
         OpGroup: begin
           need_bus("group");
+          if (errors != errors_at) return 1'b1;
           record(TxGroup, {word[17:14], word[25:24]}, word[23] ? rs_value : 32'(word[7:0]));
         end
         OpLoop: loops[word[25:24]] = word[23] ? 16'(rs_value) : word[15:0];
@@ -853,12 +866,14 @@ package cpt_tlm_pkg;
         end
         OpSweep: begin
           need_bus("sweep");
+          if (errors != errors_at) return 1'b1;
           record(TxSweep, word[25:22], 0);
           load_sweep(word[25:22]);
           events_pending[EvSweep] = 1'b1;
         end
         OpTrack: begin
           need_bus("tracking pass");
+          if (errors != errors_at) return 1'b1;
           record(TxTrack, 0, 0);
           // The edge unit writes MR3 around its probes when the entry word has bit 15
           if (edge_cfg[EdgeIdxMprEntry][15]) begin
