@@ -321,6 +321,7 @@ module tb
   `include "test_recovery.svh"
   `include "test_release.svh"
   `include "test_meet_sweep.svh"
+  `include "test_cmd_record.svh"
 
   initial begin
     rst_n = 1'b0;
@@ -397,6 +398,7 @@ module tb
       "wait_bound": test_wait_bound();
       "block_end_tag": test_block_end_tag();
       "idle_wait_overlay": test_idle_wait_overlay();
+      "cmd_before_record": test_cmd_before_record();
       default: tb_fail($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

@@ -1,0 +1,246 @@
+// Errors that come before a job's first progress record, and errors in a tracking pass
+
+localparam int unsigned IdleTrackInterval = 3000;
+localparam logic [31:0] UcodeIrqFailed = 32'h2;
+
+function automatic int unsigned all_requests();
+  return u_mc.requests[0] + u_mc.requests[1] + u_mc.requests[2];
+endfunction
+
+// Failed job 0 with reason 4 and the job cause, no window left, the record empty
+task automatic expect_job0_failed(logic [31:0] allowed, string what, output logic [31:0] causes, output bit seen);
+  logic [31:0] data;
+  wait_job_causes(20000, what, causes, seen);
+  if (!seen) return;
+  finish_job(0, StateFailed, WhyRetry, allowed, what, causes);
+  u_apb.read(RegUcodeIrq, data);
+  if (data != UcodeIrqFailed) tb_fail($sformatf("%s: UCODE_IRQ 0x%0h, expected 0x%0h", what, data, UcodeIrqFailed));
+  read_result(ResProgress, data);
+  if (data != 0) tb_fail($sformatf("%s: progress record 0x%08h", what, data));
+endtask
+
+// A capture with no command outstanding while the sequencer idles. The error is
+// answered as job 0 failed, with no window and no fallback.
+task automatic stray_capture(string what);
+  int unsigned base[NumErrClasses];
+  int unsigned requests_before;
+  logic [31:0] causes;
+  logic [31:0] status;
+  logic [31:0] patch_before;
+  logic [31:0] last;
+  bit seen;
+  read_err_counts(base);
+  if (PatchEnable) read_patch_status(patch_before);
+  requests_before = all_requests();
+  u_phy.stray_captures = 1;
+  expect_job0_failed(32'd1 << IrqCaptureErr, what, causes, seen);
+  if (!seen) return;
+  if (!causes[IrqCaptureErr]) tb_fail($sformatf("%s: no CAPTURE_ERR", what));
+  expect_new_errors(base, ErrCapture, 1, what);
+  u_apb.read(RegErrLast, last);
+  $display("[tb] %s: ERR_LAST class %0d PC 0x%03h", what, last[3:0], last[27:16]);
+  if (!last[31] || last[3:0] != 4'(ErrCapture)) tb_fail($sformatf("%s: ERR_LAST 0x%08h", what, last));
+  if (all_requests() != requests_before) tb_fail($sformatf("%s: a window was requested", what));
+  if (PatchEnable) begin
+    read_patch_status(status);
+    if (status[3:0] != patch_before[3:0] || status[9] != patch_before[9]) begin
+      tb_fail($sformatf("%s: PATCH_STATUS 0x%03h, was 0x%03h", what, status, patch_before));
+    end
+  end
+  if (tlm_model != null && !tlm_stale) tlm_model.count_error(ErrCapture);
+endtask
+
+// The patched entry of command 1 fails before the job records itself: job 0 is
+// reported, redirects go off, and the command written again ends DONE on the ROM
+task automatic lost_command(phex_t image, int unsigned error_class, int at, string what);
+  int unsigned base[NumErrClasses];
+  int unsigned requests_before;
+  int unsigned windows_before;
+  logic [31:0] causes;
+  logic [31:0] status;
+  bit seen;
+  read_err_counts(base);
+  requests_before = all_requests();
+  tlm_expect_job(JobWl);
+  u_apb.write(RegCmd, JobWl);
+  expect_job0_failed((32'd1 << IrqChecker) | (32'd1 << IrqPatchFallback), what, causes, seen);
+  if (!seen) return;
+  tlm_check(what);
+  if (!causes[IrqChecker] || !causes[IrqPatchFallback]) tb_fail($sformatf("%s: IRQ_STATUS 0x%03h", what, causes));
+  expect_new_errors(base, error_class, 1, what);
+  expect_err_last(error_class, int'(OvlBase) + at, what);
+  read_patch_status(status);
+  if (status[3:0] != PatchStateFallback || !status[10] || status[9]) begin
+    tb_fail($sformatf("%s: PATCH_STATUS 0x%03h, expected fallback with redirects off", what, status));
+  end
+  if (all_requests() != requests_before) tb_fail($sformatf("%s: a window was requested", what));
+
+  // Firmware writes the command again
+  windows_before = u_mc.windows[0];
+  tlm_expect_job(JobWl);
+  u_apb.write(RegCmd, JobWl);
+  wait_job_causes(400000, {what, ", command again"}, causes, seen);
+  if (!seen) return;
+  finish_job(JobWl, StateDone, 0, '0, {what, ", command again"}, causes);
+  tlm_check({what, ", command again"});
+  expect_new_errors(base, error_class, 1, {what, ", command again"});
+  if (u_mc.windows[0] - windows_before != 1)
+    tb_fail($sformatf("%s: %0d training windows for the command again", what, u_mc.windows[0] - windows_before));
+  check_wl_results(lane_mask_all);
+  check_dram_modes();
+endtask
+
+// One capture lost in a tracking pass: no status, and the next passes run
+task automatic tracking_pass_error();
+  int unsigned base[NumErrClasses];
+  int unsigned tracking_windows;
+  logic [31:0] status_before;
+  logic [31:0] status;
+  logic [31:0] causes;
+  logic [31:0] data;
+  longint start;
+  bit seen;
+  read_err_counts(base);
+  u_apb.read(RegStatus, status_before);
+  start = cycles;
+  while (phymstr_req !== 1'b1 && cycles - start < 2 * IdleTrackInterval) wait_cycles(1);
+  if (phymstr_req !== 1'b1) begin
+    tb_fail("tracking pass: no tracking request");
+    return;
+  end
+  // The restore after the error may land while the other reads wait for their captures
+  u_phy.restore_allowance = 1;
+  u_phy.drop_captures = 1;
+  wait_irq_bits(IrqJobMask | (32'd1 << IrqCaptureErr), 4000, causes, seen);
+  wait_no_request();
+  u_phy.restore_allowance = 0;
+  wait_cycles(100);
+  u_apb.read(RegIrqStatus, causes);
+  u_apb.read(RegStatus, status);
+  $display("[tb] tracking pass: STATUS 0x%08h IRQ_STATUS 0x%03h after the lost capture", status, causes);
+  if (!causes[IrqCaptureErr]) tb_fail("tracking pass: no CAPTURE_ERR for the lost capture");
+  if (causes & IrqJobMask) tb_fail($sformatf("tracking pass: job cause in IRQ_STATUS 0x%03h", causes));
+  if (status[15:0] != status_before[15:0])
+    tb_fail($sformatf("tracking pass: STATUS[15:0] 0x%04h, was 0x%04h", status[15:0], status_before[15:0]));
+  if (status[StatusHalted]) tb_fail("tracking pass: sequencer halted");
+  expect_new_errors(base, ErrCapture, 1, "tracking pass");
+  clear_irq(causes & (32'd1 << IrqCaptureErr));
+
+  // The next passes run
+  tracking_windows = u_mc.windows[1];
+  start = cycles;
+  while (u_mc.windows[1] < tracking_windows + 2 && cycles - start < 4 * IdleTrackInterval) wait_cycles(1);
+  if (u_mc.windows[1] < tracking_windows + 2) tb_fail("tracking pass: fewer than 2 tracking windows after the error");
+  // The pass clears its record on the way back to the idle wait, after its window
+  wait_no_request();
+  wait_cycles(200);
+  u_apb.read(RegIrqStatus, causes);
+  u_apb.read(RegStatus, status);
+  if (causes & (IrqJobMask | IrqErrorMask))
+    tb_fail($sformatf("tracking pass: IRQ_STATUS 0x%03h after the next passes", causes));
+  if (status[15:0] != status_before[15:0])
+    tb_fail($sformatf("tracking pass: STATUS[15:0] 0x%04h after the next passes", status[15:0]));
+  read_result(ResProgress, data);
+  if (data != 0) tb_fail($sformatf("tracking pass: progress record 0x%08h between passes", data));
+  check_dram_modes();
+endtask
+
+// A stray capture between two tracking passes, well clear of the next tick
+task automatic stray_capture_between_passes(output bit placed);
+  int unsigned tracking_windows = u_mc.windows[1];
+  longint start = cycles;
+  while (u_mc.windows[1] == tracking_windows && cycles - start < 2 * IdleTrackInterval) wait_cycles(1);
+  wait_no_request();
+  wait_cycles(200);
+  placed = (u_mc.windows[1] != tracking_windows);
+  if (!placed) tb_fail("no tracking window to place the stray capture after");
+endtask
+
+task automatic test_cmd_before_record();
+  phex_t image;
+  logic [31:0] causes;
+  logic [31:0] status;
+  bit ok;
+  bit seen;
+  bit placed;
+  int dcmd;
+  int jmp;
+  int li;
+  if (!PatchEnable) begin
+    tb_fail("the lost-command test needs PatchEnable=1");
+    return;
+  end
+  bringup(1'b1);
+  u_apb.write(RegIrqEnable, IrqJobMask | IrqErrorMask);
+  load_patch("cmd_lost", 1, image, ok);
+  if (!ok) return;
+  dcmd = phex_find(image, OpDcmd);
+  jmp  = phex_find(image, OpJmp);
+  li   = phex_find(image, OpLi);
+  if (dcmd < 0 || jmp < 0 || li < 0) begin
+    tb_fail("cmd_lost: no LI, DCMD and JMP in the patch");
+    return;
+  end
+  install_patch(image, "cmd_lost");
+  tlm_set_patch(image);
+  if (tlm_model == null || tlm_stale) tlm_start();
+
+  // No command outstanding, redirects on
+  stray_capture("stray capture at the idle wait");
+
+  // A refresh with no window
+  lost_command(image, ErrWindow, dcmd, "refresh before the record");
+
+  // An undefined word in its place
+  image[0] = 2;
+  image[PhexImageBase+dcmd][30:26] = 5'h14;
+  image[PhexImageBase+dcmd] = with_parity(image[PhexImageBase+dcmd]);
+  image[3] = phex_crc(image);
+  install_patch(image, "cmd_lost with an undefined word");
+  tlm_set_patch(image);
+  lost_command(image, ErrIllegal, dcmd, "undefined word before the record");
+
+  // The refresh taken out, and the jump tagged for another block
+  image[0] = 3;
+  image[PhexImageBase+dcmd] = image[PhexImageBase+li];
+  image[PhexImageBase+jmp][19:12] = image[PhexImageBase+jmp][19:12] ^ 8'h5A;
+  image[PhexImageBase+jmp] = with_parity(image[PhexImageBase+jmp]);
+  image[3] = phex_crc(image);
+  install_patch(image, "cmd_lost with a wrong tag");
+  tlm_set_patch(image);
+  lost_command(image, ErrBlockLen, jmp, "wrong tag before the record");
+
+  // Tracking: one error in a pass, counted but not reported
+  u_mc.ack_delay[1]   = 4;
+  u_mc.grant_bound[1] = 1000;
+  u_apb.write(RegTrackGrantBound, 1000);
+  u_apb.write(RegTrackInterval, IdleTrackInterval);
+  u_apb.write(RegCtrl, 32'h2);
+  enable_tracking_job();
+  tracking_pass_error();
+
+  // The count goes on: the pass's error and a stray capture stay below ERR_LIMIT 3,
+  // and the next stray capture halts
+  u_apb.write(RegErrLimit, 3);
+  stray_capture_between_passes(placed);
+  if (!placed) return;
+  stray_capture("stray capture between passes");
+  stray_capture_between_passes(placed);
+  if (!placed) return;
+  u_phy.stray_captures = 1;
+  wait_job_causes(20000, "stray capture at ERR_LIMIT", causes, seen);
+  if (!seen) return;
+  wait_cycles(20);
+  u_apb.read(RegIrqStatus, causes);
+  u_apb.read(RegStatus, status);
+  $display("[tb] stray capture at ERR_LIMIT: STATUS 0x%08h IRQ_STATUS 0x%03h", status, causes);
+  if (status[15:0] != status_word(0, StateFailed, WhyHalted) || !status[StatusHalted]) begin
+    tb_fail($sformatf(
+            "stray capture at ERR_LIMIT: STATUS 0x%08h, expected job 0 halted with reason %0d", status, WhyHalted));
+  end
+  if (!causes[IrqFatal] || !causes[IrqJobFailed])
+    tb_fail($sformatf("stray capture at ERR_LIMIT: IRQ_STATUS 0x%03h", causes));
+  if (status[StatusWinHeld] || phymstr_req === 1'b1) tb_fail("stray capture at ERR_LIMIT: halted with a window");
+  u_apb.write(RegCtrl, 32'h0);
+  wait_cycles(500);
+endtask
