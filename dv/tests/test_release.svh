@@ -242,6 +242,58 @@ task automatic wait_bound_job(int unsigned job, string wait_label, bit model, st
   if (status[StatusHalted]) tb_fail({what, ": sequencer halted"});
 endtask
 
+// The wait in sweep_pause lasts at most one sweep point, far below any limit that
+// would let the sweep wait before it run. WAIT_LIMIT is set to 1 on the REF_OWED
+// interrupt, after the refresh-owed event has ended the sweep wait and before the
+// pause wait begins, so the pause wait runs out and the retry ends the job.
+task automatic pause_wait_bound();
+  int unsigned base[NumErrClasses];
+  int unsigned windows_before = u_mc.windows[0];
+  ddr_timing_t saved = timing;
+  ddr_timing_t t = timing;
+  logic [31:0] causes;
+  longint start;
+  bit seen;
+  t.t_refi = 400;
+  program_timing(t);
+  u_apb.write(RegRefOwedLimit, 2);
+  read_err_counts(base);
+  u_apb.write(RegIrqEnable, IrqJobMask | IrqErrorMask | (32'd1 << IrqRefOwed));
+  u_phy.restore_allowance = 1;
+  u_apb.write(RegCmd, JobWl);
+  start = cycles;
+  while (irq !== 1'b1 && cycles - start < 400000) wait_cycles(1);
+  u_apb.write(RegWaitLimit, 1);
+  u_apb.read(RegIrqStatus, causes);
+  $display("[tb] pause wait: first interrupt %0d cycles after CMD, IRQ_STATUS 0x%03h", cycles - start, causes);
+  if (!causes[IrqRefOwed] || (causes & (IrqJobMask | IrqErrorMask))) begin
+    tb_fail($sformatf("pause wait: IRQ_STATUS 0x%03h, expected REF_OWED alone", causes));
+  end
+  u_apb.write(RegIrqEnable, IrqJobMask | IrqErrorMask);
+  wait_irq_bits(32'd1 << IrqChecker, 20000, causes, seen);
+  u_apb.write(RegWaitLimit, WaitLimitReset);
+  wait_cycles(4);
+  u_phy.restore_allowance = 0;
+  if (!seen) begin
+    tb_fail("pause wait: no CHECKER interrupt with WAIT_LIMIT 1");
+  end else begin
+    expect_err_last(ErrTimeout, rom_label("sweep_pause") + 5, "pause wait");
+    wait_job_causes(1000000, "pause wait", causes, seen);
+    if (seen) begin
+      finish_job(JobWl, StateDone, 0, 32'd1 << IrqChecker, "pause wait", causes);
+      expect_new_errors(base, ErrTimeout, 1, "pause wait");
+      if (u_mc.windows[0] - windows_before != 2) begin
+        tb_fail($sformatf("pause wait: %0d training windows, expected the timed-out one and the retry",
+                          u_mc.windows[0] - windows_before));
+      end
+      check_wl_results(lane_mask_all);
+    end
+  end
+  clear_irq(32'd1 << IrqRefOwed);
+  program_timing(saved);
+  u_apb.write(RegRefOwedLimit, 6);
+endtask
+
 task automatic test_wait_bound();
   int unsigned base[NumErrClasses];
   logic [31:0] causes;
@@ -278,6 +330,10 @@ task automatic test_wait_bound();
   check_dram_modes();
   wait_bound_job(JobWriteEye, "we_wait", 1'b1, "write-eye wait");
   check_write_results(lane_mask_all);
+  check_trained_modes();
+
+  // The pause wait after a refresh-owed event
+  pause_wait_bound();
   check_trained_modes();
 
   // A limit kept small: one retry, then the job fails with reason 4
