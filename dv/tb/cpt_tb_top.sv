@@ -399,6 +399,7 @@ module tb
       "block_end_tag": test_block_end_tag();
       "idle_wait_overlay": test_idle_wait_overlay();
       "cmd_before_record": test_cmd_before_record();
+      "track_tick_error": test_track_tick_error();
       default: tb_fail($sformatf("unknown test '%s'", test_name));
     endcase
     finish_test();

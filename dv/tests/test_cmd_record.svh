@@ -244,3 +244,162 @@ task automatic test_cmd_before_record();
   u_apb.write(RegCtrl, 32'h0);
   wait_cycles(500);
 endtask
+
+// A stray capture walked across the tracking tick, one cycle offset per interval.
+// Where ERR_LAST puts the error decides what firmware must see. At the idle wait no
+// command is outstanding, so job 0 fails with reason 4. From the entry of job_track
+// to the end of the pass the error is in a tracking pass, so no status is written
+// and the block must not hold a window afterwards. In the idle loop's own blocks
+// after the wait has taken the tick the specification names no outcome, so those
+// offsets are only counted.
+task automatic test_track_tick_error();
+  int unsigned span = 48;
+  int unsigned pass_start;
+  int unsigned pass_end;
+  int unsigned counts[3];
+  int unsigned reported[3];
+  longint rises[$];
+  longint gap;
+  longint anchor;
+  bit watching = 1'b1;
+  logic [31:0] causes;
+  logic [31:0] status_before;
+  logic [31:0] status;
+  logic [31:0] last;
+  int unsigned from = 0;
+  void'($value$plusargs("TICK_SPAN=%d", span));
+  void'($value$plusargs("TICK_FROM=%d", from));
+  bringup(1'b1);
+  pass_start = rom_label("job_track");
+  pass_end   = rom_label("trk_done") + 5;
+  foreach (counts[k]) begin
+    counts[k]   = 0;
+    reported[k] = 0;
+  end
+  fork
+    begin
+      logic request_q = 1'b0;
+      while (watching) begin
+        wait_cycles(1);
+        if (phymstr_req === 1'b1 && request_q !== 1'b1 && phymstr_type == 2'd0) rises.push_back(cycles);
+        request_q = phymstr_req;
+      end
+    end
+  join_none
+  u_apb.write(RegIrqEnable, IrqJobMask | IrqErrorMask);
+  u_apb.write(RegErrLimit, 255);
+  u_mc.ack_delay[1]   = 4;
+  u_mc.grant_bound[1] = 1000;
+  u_apb.write(RegTrackGrantBound, 1000);
+  u_apb.write(RegTrackInterval, IdleTrackInterval);
+  u_apb.write(RegCtrl, 32'h2);
+  enable_tracking_job();
+  while (rises.size() < 3 && cycles < 10 * IdleTrackInterval) wait_cycles(1);
+  if (rises.size() < 3) begin
+    tb_fail("tick error: fewer than three tracking requests");
+    return;
+  end
+  gap = rises[2] - rises[1];
+  anchor = rises[2];
+  $display("[tb] tick error: tracking requests %0d cycles apart, pass from 0x%03h to 0x%03h", gap, pass_start,
+           pass_end);
+
+  for (int unsigned lead = from; lead <= span; lead++) begin
+    longint target = anchor + gap - longint'(lead);
+    int unsigned pc;
+    int where;
+    bit failed;
+    string what = $sformatf("stray capture %0d cycles ahead of the tracking request", lead);
+    if (cycles >= target - 1) begin
+      tb_fail($sformatf("%s: the testbench is late", what));
+      break;
+    end
+    u_apb.read(RegStatus, status_before);
+    wait_cycles(int'(target - 1 - cycles));
+    // A request pending at the error is withdrawn before its bound
+    u_mc.allow_early_withdraw = 1'b1;
+    u_phy.restore_allowance = 1;
+    u_phy.stray_captures = 1;
+    if ($test$plusargs("TICK_TRACE")) begin
+      fork
+        begin
+          for (int k = 0; k < 80; k++) begin
+            $display("[trace] cycle %0d req %b ack %b type %0d cap %b owns %b upd %b", cycles, phymstr_req,
+                     phymstr_ack, phymstr_type, cap_valid, u_mc.block_owns_o, phyupd_req);
+            wait_cycles(1);
+          end
+        end
+      join_none
+    end
+
+    // Outcome once the recovery is over, then the next undisturbed request
+    while (cycles < target + gap / 2) wait_cycles(1);
+    u_phy.restore_allowance   = 0;
+    u_mc.allow_early_withdraw = 1'b0;
+    u_apb.read(RegIrqStatus, causes);
+    u_apb.read(RegStatus, status);
+    u_apb.read(RegErrLast, last);
+    pc = last[27:16];
+    failed = causes[IrqJobFailed];
+    if (pc >= pass_start && pc < pass_end) where = 2;
+    else if (pc >= rom_label("idle_track_event") && pc < rom_label("idle_tick") + 4) where = 1;
+    else where = 0;
+    counts[where]++;
+    reported[where] += failed;
+    if ($test$plusargs("TICK_VERBOSE") || lead % 8 == 0) begin
+      $display("[tb] %s: ERR_LAST class %0d PC 0x%03h, STATUS 0x%04h, IRQ_STATUS 0x%03h", what, last[3:0], pc,
+               status[15:0], causes);
+    end
+    if (status[StatusWinHeld] || phymstr_req === 1'b1) begin
+      tb_fail($sformatf("%s: window request or window still held at the idle wait, STATUS 0x%08h", what, status));
+    end
+    if (!causes[IrqCaptureErr] || last[3:0] != 4'(ErrCapture)) begin
+      tb_fail($sformatf("%s: IRQ_STATUS 0x%03h ERR_LAST 0x%08h, expected a capture error", what, causes, last));
+    end
+    if (causes & ((32'd1 << IrqJobDone) | (32'd1 << IrqFatal) | (32'd1 << IrqChecker))) begin
+      tb_fail($sformatf("%s: IRQ_STATUS 0x%03h", what, causes));
+    end
+    if (where == 0 && (!failed || status[15:0] != status_word(0, StateFailed, WhyRetry))) begin
+      tb_fail($sformatf(
+              "%s: at the idle wait (PC 0x%03h), STATUS 0x%04h IRQ_STATUS 0x%03h, expected failed job 0",
+              what,
+              pc,
+              status[15:0],
+              causes
+              ));
+    end
+    if (where == 2 && (failed || status[15:0] != status_before[15:0])) begin
+      tb_fail($sformatf(
+              "%s: in the pass (PC 0x%03h), STATUS 0x%04h IRQ_STATUS 0x%03h, expected no status",
+              what,
+              pc,
+              status[15:0],
+              causes
+              ));
+    end
+    if (failed && status[15:0] != status_word(0, StateFailed, WhyRetry)) begin
+      tb_fail($sformatf("%s: JOB_FAILED with STATUS 0x%04h", what, status[15:0]));
+    end
+    clear_irq(causes & (IrqJobMask | IrqErrorMask));
+    while (rises[$] < target + gap / 2 && cycles < target + 2 * gap) wait_cycles(1);
+    if (rises[$] < target + gap / 2) begin
+      tb_fail($sformatf("%s: no tracking request in the next interval", what));
+      while (rises[$] < target + gap / 2 && cycles < target + 3 * gap) wait_cycles(1);
+      if (rises[$] < target + gap / 2) break;
+      u_apb.read(RegIrqStatus, causes);
+      $display("[tb] %s: next tracking request %0d cycles after the error, IRQ_STATUS 0x%03h", what, rises[$] - target,
+               causes);
+      clear_irq(causes & (IrqJobMask | IrqErrorMask));
+    end
+    anchor = rises[$];
+  end
+  watching = 1'b0;
+  $display(
+      "[tb] tick error: at the idle wait %0d (%0d reported), in the idle loop after the tick %0d (%0d reported), in the pass %0d (%0d reported)",
+      counts[0], reported[0], counts[1], reported[1], counts[2], reported[2]);
+  if (counts[0] == 0 || counts[2] == 0) tb_fail("tick error: the offsets do not reach both the idle wait and the pass");
+  u_apb.write(RegCtrl, 32'h0);
+  enable_tracking_job();
+  wait_no_request();
+  check_dram_modes();
+endtask
