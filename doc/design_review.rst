@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 faults they could show. A second reading of the plan added the cases R1 to R5, the cases R6 to
-R8 and R13 to R16 came from the top-level tests and R9 from the known
-issues, and each changed the design as stated. R10 corrected a test, and R11
+R8 and R13 to R16 came from the top-level tests, R9 from the known
+issues and R17 from the fault campaign, and each changed the design as stated. R10 corrected a test, and R11
 and R12 came with the rules for bounded waits and block ends.
 Each row gives the failing case, its severity, the fix that went into the
 design, and the test or run that covers it. A test that does not exist yet is
@@ -278,3 +278,18 @@ listed in the known issues.
      - ``top_track_drift``, ``top_track_drift_grant_held``,
        ``top_track_drift_grant_skipped`` at the reset values, capture latency
        24 and SETTLE 8
+   * - R17
+     - The idle wait takes a command, and an error comes before the job has
+       committed its first progress record. The recovery routine finds no
+       record and goes back to the idle wait, so the command is dropped and
+       firmware is left with no status for it.
+     - High
+     - The recovery routine reports job 0 as failed with reason 4, with no
+       job end, so firmware writes the command again and the consecutive
+       error count goes on. A tracking pass marks the record with job 0 and
+       step 5, so an error in a pass is not reported.
+     - ``top_cmd_before_record``, ``top_cmd_before_record_noecc`` (a WINDOW
+       error, an undefined word and a wrong tag in the patched entry of
+       command 1, a capture with no command outstanding, one error in a
+       tracking pass, and the halt that the count reaches after them);
+       ``fault_campaign``; ``top_track_tick_error`` (a known issue)

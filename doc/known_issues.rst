@@ -47,11 +47,6 @@ Control-flow checking
   lands on the recovery vector, because vectors and subroutines share the
   constant zero. The one-seed campaign before the patched runs saw such a
   call, and the present draws do not reach it.
-* An error after the idle wait has taken a command and before the job has
-  committed its progress record sends the recovery routine back to the idle
-  wait with no job code. The command is dropped and firmware gets no status
-  for it (33 runs of the campaign). The specification retries a job only from
-  a committed record and does not say what firmware sees in this case.
 * The campaign upsets neither the CAM's entries nor the state of the patch
   manager, which the bench models, nor the sequencer's flags and pending
   events.
@@ -63,11 +58,24 @@ Top-level tests
   edge unit's results from the words the job leaves in the result RAM, so the
   words of a lane inside the mask are checked against the rank model's truth
   by the tests, not by the model.
-* ``top_wait_bound`` runs out the sweep wait of commands 1 to 4 and of the
-  tracking pass, but not the wait in ``sweep_pause``, which follows a
-  refresh-owed event and lasts one sweep point. No ``WAIT_LIMIT`` lies
-  between the two waits at the specification's limits, so that wait is not
-  run out by any top-level test.
+* ``top_track_tick_error`` fails. A capture error in the cycle in which the
+  tracking pass issues its WREQ (logged at the instruction before it) does
+  not withdraw the request. The window is granted after the recovery has gone
+  back to the idle wait, and the block holds the bus, with no refresh, until
+  the next tick's WREQ raises a WINDOW error that releases it. The pass of
+  that interval is lost. Only some seeds reach that cycle (seed 1 of the list
+  does).
+* The same test shows that an error inside ``job_track`` before its WREQ is
+  answered as failed job 0, although the specification reports no error of a
+  tracking pass. The pass writes its record at its start, but the record is
+  committed only at the WREQ's checkpoint. Errors in the idle loop's blocks
+  after the wait has taken the tick are answered the same way, which the
+  specification does not rule on, so the test only counts them.
+* The reference model predicts errors of classes 1 to 8 only. The capture
+  errors of ``top_cmd_before_record`` and ``top_track_tick_error`` are checked
+  by the tests against the specification, and the pause-wait case of
+  ``top_wait_bound`` is checked without the model, because the model cannot
+  choose which event wait runs out.
 * The PHY model reports any code change while a burst waits for its capture,
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
@@ -79,8 +87,8 @@ Top-level tests
 Design
 ------
 
-* The ROM holds 1,982 of its 2,048 words, so a larger ROM routine must come
-  from the patch overlay.
+* The ROM holds 1,997 of its 2,048 words (``make ucode``), so a larger ROM
+  routine must come from the patch overlay.
 * The unit test never sends a descriptor in the cycle the descriptor queue
   times out, so the head copy of the queue is not exercised for that case.
   ``HeadCopy_A`` checks the copy against the entry array in every other case.

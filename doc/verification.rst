@@ -375,7 +375,9 @@ finished there with the clean run's status. The other 108 kept the patch,
 because the error came before the first overlay fetch or after the job's end,
 and 63 of them finished a retry. In 68 runs (23 of them among the fallbacks)
 no job code was committed at the error, and in 33 of these the command was
-lost (see the known issues). No run committed a record of another job.
+lost. These runs came before the recovery routine answered such a command as
+failed job 0 (R17 of the design review). No run committed a record of another
+job.
 
 The escapes were measured once with the checker and assembler of the branch
 before the block-end tags and the event wait bound, and once with them, with
@@ -640,11 +642,24 @@ Test                        Stimulus and check
 ``wait_bound``              ``WAIT_LIMIT`` = 64 before commands 1 to 4 and a tracking pass.
                             TIMEOUT at the sweep wait's PC, the limit is set back and the retry
                             ends as done. Kept at 64 with ``RETRY_LIMIT`` = 1, leveling fails
-                            with reason 4. Idle waits run 3,000 cycles at a limit of 1.
+                            with reason 4. Idle waits run 3,000 cycles at a limit of 1. With
+                            ``T_REFI`` = 400, leveling gets ``WAIT_LIMIT`` = 1 on the REF_OWED
+                            interrupt, and the wait in ``sweep_pause`` runs out.
 ``block_end_tag``           A patched CALL given the tag of the next block, with its parity
                             fixed. BLOCK_LEN at the CALL, fallback, and the ROM retry is done.
 ``idle_wait_overlay``       The idle bit set on the WAITE of a patched job end. ILLEGAL at the
                             WAITE, the DONE of that block dropped, and the ROM retry is done.
+``cmd_before_record``       The patch ``cmd_lost.s`` replaces the entry of command 1 with a REF
+                            outside a window, then with an undefined word, then with a jump
+                            tagged for another block. Each time job 0 fails with reason 4 before
+                            any record, redirects fall back, and the command written again is
+                            done. A capture with no command outstanding gives the same status
+                            with no fallback, a lost capture in a tracking pass gives no status,
+                            and with ``ERR_LIMIT`` = 3 the count of both reaches the halt.
+``track_tick_error``        A capture with no command outstanding, 0 to 48 cycles ahead of the
+                            tracking request, one offset per interval. Classed by ERR_LAST's
+                            PC: at the idle wait job 0 fails, in the pass there is no status
+                            and no window afterwards. A known issue.
 ==========================  ===================================================================
 
 The microcode cannot place a write in the very cycle of the WREL, so
@@ -702,35 +717,36 @@ without both have their own lines in ``dv/tests/testlist``, with the suffixes
 ``_nopatch``, ``_noecc`` and ``_bare``. A build runs every test that makes
 sense in it, and the table lists the ones it leaves out.
 
-==========================  ===========================  ==================================================
-Test                        Not run in                   Reason
-==========================  ===========================  ==================================================
-``patch_wl_whole``,         ``_nopatch``, ``_bare``      They load a patch image, and the patch window
-``patch_wl_mid``,                                        refuses every write in these builds.
+============================  ===========================  ==================================================
+Test                          Not run in                   Reason
+============================  ===========================  ==================================================
+``patch_wl_whole``,           ``_nopatch``, ``_bare``      They load a patch image, and the patch window
+``patch_wl_mid``,                                          refuses every write in these builds.
 ``patch_reject``,
 ``swap_*``,
 ``patch_protected``,
 ``patch_mid_bad_*``,
 ``patch_bad_exit``,
 ``meet_abort_swap``
-``release_then_wait``,      ``_nopatch``, ``_bare``      They run their microcode from a patch image.
+``release_then_wait``,        ``_nopatch``, ``_bare``      They run their microcode from a patch image.
 ``release_order``,
 ``wb_overflow``,
 ``release_setting_race_*``,
 ``block_end_tag``,
-``idle_wait_overlay``
-``train_*``, ``track_*``,   ``_nopatch``, ``_noecc``,    Long runs. What depends on the build is the lane
-``refresh_hold_overrun``,   ``_bare``                    count and the mask, which ``wl_basic``,
-``update_apply``,                                        ``train_full_ecc_off`` and ``update_apply_ecc_off``
-``wait_bound``                                           of the default list cover.
-``wl_basic_corner``,        ``_nopatch``, ``_noecc``,    The corner truth and the owed-refresh path do not
-``wl_refresh_owed``         ``_bare``                    depend on the build.
-``dfi_violation`` with      ``_nopatch``, ``_noecc``,    The halt path does not depend on the build.
-``+VIOLATE_HALT``           ``_bare``
-``reset_in_track``          ``_nopatch``, ``_noecc``,    A known issue in the default build. The
-                            ``_bare``                    ``reset_each`` lines of every build reset the
-                                                         block inside a tracking window.
-==========================  ===========================  ==================================================
+``idle_wait_overlay``,
+``cmd_before_record``
+``train_*``, ``track_*``,     ``_nopatch``, ``_noecc``,    Long runs. What depends on the build is the lane
+``refresh_hold_overrun``,     ``_bare``                    count and the mask, which ``wl_basic``,
+``update_apply``,                                          ``train_full_ecc_off`` and ``update_apply_ecc_off``
+``wait_bound``                                             of the default list cover.
+``wl_basic_corner``,          ``_nopatch``, ``_noecc``,    The corner truth and the owed-refresh path do not
+``wl_refresh_owed``           ``_bare``                    depend on the build.
+``dfi_violation`` with        ``_nopatch``, ``_noecc``,    The halt path does not depend on the build.
+``+VIOLATE_HALT``             ``_bare``
+``reset_in_track``            ``_nopatch``, ``_noecc``,    A known issue in the default build. The
+                              ``_bare``                    ``reset_each`` lines of every build reset the
+                                                           block inside a tracking window.
+============================  ===========================  ==================================================
 
 In the builds without the ECC lane, the reference model checks after every
 training job that the words of lane 4, like those of any lane outside the mask,
@@ -740,6 +756,8 @@ patch window behave as the Register map section says.
 
 The 132 lines of ``dv/tests/testlist`` that use the top-level bench were run
 with the runner of ``make top`` on the microcode of ``make ucode``: 115 passed
-and 17 failed as listed known issues. The reduced builds add no known issue of
+and 17 failed as listed known issues. The three lines added after that run
+(``top_cmd_before_record``, its ``_noecc`` line and ``top_track_tick_error``)
+were run on their own, and only the last fails, as a listed known issue. The reduced builds add no known issue of
 their own beyond the ``abort_restore`` lines, which fail with their seeds in
 the default build too.
