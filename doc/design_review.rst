@@ -292,4 +292,17 @@ listed in the known issues.
        error, an undefined word and a wrong tag in the patched entry of
        command 1, a capture with no command outstanding, one error in a
        tracking pass, and the halt that the count reaches after them);
-       ``fault_campaign``; ``top_track_tick_error`` (a known issue)
+       ``fault_campaign``; ``top_track_tick_error``
+   * - R18
+     - A capture error is detected in the cycle in which the WREQ of a
+       tracking pass leaves execute. The request is taken although the error
+       flushes the pass, is granted after recovery has gone back to the idle
+       wait, and the block holds the bus with no refresh until the next tick.
+     - High
+     - The command engine drops a window request that arrives in the cycle
+       of an error, and ``ErrorStartsNoRequest`` asserts it. The tracking
+       pass's record mark is written on the way into the pass, so it is
+       committed as the pass begins.
+     - ``top_track_tick_error``, ``top_track_tick_error_seed2`` (a stray
+       capture at every offset from 4 to 48 cycles ahead of the tracking
+       request)

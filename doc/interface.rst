@@ -469,7 +469,10 @@ retry. The recovery routine then reports job 0 as failed with reason 4 (with
 no job end, so the consecutive error count goes on), so every command gets a
 status, and firmware issues the command again. An error in a tracking pass
 is not reported this way, because the next tracking interval runs the pass
-again.
+again. The pass counts from the checkpoint at which its routine's first block
+is entered, so an error in the few cycles between the idle wait and that
+checkpoint, or in its very cycle, is reported as job 0, as an error in the
+idle loop is.
 
 Checkpoints
 ~~~~~~~~~~~
@@ -479,7 +482,9 @@ that ends with a waiting instruction, before the wait begins. Every checkpoint
 commits the write-buffer entries written before it. The PHY settings are
 committed only at the first checkpoint after a ``SETC``, so trial settings of a
 sweep or a tracking probe never become the recovery point. After any detected
-error the PHY settings equal the settings at the last commit.
+error the PHY settings equal the settings at the last commit. An error
+detected in the cycle of a checkpoint wins, and that checkpoint commits
+nothing.
 
 Write buffer and result RAM
 ---------------------------

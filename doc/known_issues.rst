@@ -58,19 +58,6 @@ Top-level tests
   edge unit's results from the words the job leaves in the result RAM, so the
   words of a lane inside the mask are checked against the rank model's truth
   by the tests, not by the model.
-* ``top_track_tick_error`` fails. A capture error in the cycle in which the
-  tracking pass issues its WREQ (logged at the instruction before it) does
-  not withdraw the request. The window is granted after the recovery has gone
-  back to the idle wait, and the block holds the bus, with no refresh, until
-  the next tick's WREQ raises a WINDOW error that releases it. The pass of
-  that interval is lost. Only some seeds reach that cycle (seed 1 of the list
-  does).
-* The same test shows that an error inside ``job_track`` before its WREQ is
-  answered as failed job 0, although the specification reports no error of a
-  tracking pass. The pass writes its record at its start, but the record is
-  committed only at the WREQ's checkpoint. Errors in the idle loop's blocks
-  after the wait has taken the tick are answered the same way, which the
-  specification does not rule on, so the test only counts them.
 * The reference model predicts errors of classes 1 to 8 only. The capture
   errors of ``top_cmd_before_record`` and ``top_track_tick_error`` are checked
   by the tests against the specification, and the pause-wait case of

@@ -81,7 +81,8 @@ module cpt_dce_win
 
   assign any_ack = dfi_phymstr_ack_i || dfi_phyupd_ack_i;
   assign kind_ack = (kind_q == WinUpdate) ? dfi_phyupd_ack_i : dfi_phymstr_ack_i;
-  assign new_req = win_req_i.valid && (state_q == WinStIdle) && !next_valid_q;
+  // A WREQ that leaves execute in the cycle of an error is dropped with it
+  assign new_req = win_req_i.valid && (state_q == WinStIdle) && !next_valid_q && !err_i;
   assign bound_zero = (win_req_i.bound == '0);
   assign bound_next = bound_q - 1'b1;
   assign granted = (state_q == WinStPending) && req_q && kind_ack && !err_i;
@@ -219,7 +220,7 @@ module cpt_dce_win
       end else if (win_req_i.valid) begin
         skip_kind_q <= win_req_i.kind;
       end
-      req_err_q <= win_req_i.valid && !new_req && !take_next;
+      req_err_q <= win_req_i.valid && !err_i && !new_req && !take_next;
     end
   end
 
@@ -282,6 +283,7 @@ module cpt_dce_win
   assign win_len_o = len_out_q;
 
   // DFI rules
+  `CPT_ASSERT(ErrorStartsNoRequest, err_i && (state_q == WinStIdle) |=> (state_q == WinStIdle) && !req_q)
   `CPT_ASSERT(ReqRisesOnlyAfterAckLow, $rose(req_q) |-> $past(!any_ack))
   `CPT_ASSERT(
       ReqHeldUntilAckOrBound,

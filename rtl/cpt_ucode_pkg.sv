@@ -2,9 +2,9 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'hc1bdfd4b;
+  localparam logic [31:0] RomId = 32'hdf69859c;
   localparam logic [10:0] ProtLo = 11'h000;
-  localparam logic [10:0] ProtHi = 11'h0ad;
+  localparam logic [10:0] ProtHi = 11'h0af;
   localparam int unsigned LongestBlock = 54;
 
   // ROM symbols
@@ -16,25 +16,25 @@ package cpt_ucode_pkg;
   localparam logic [11:0] RomIdle = 12'h095;
   localparam logic [11:0] RomIdleCmd = 12'h099;
   localparam logic [11:0] RomIdleTrack = 12'h09f;
-  localparam logic [11:0] RomDispatchJob = 12'h0ae;
-  localparam logic [11:0] RomJobUnsupported = 12'h0d6;
-  localparam logic [11:0] RomJobTrkCfg = 12'h0de;
-  localparam logic [11:0] RomWlEnter = 12'h229;
-  localparam logic [11:0] RomWlCfg = 12'h234;
-  localparam logic [11:0] RomWlWait = 12'h243;
-  localparam logic [11:0] RomWlResults = 12'h24f;
-  localparam logic [11:0] RomWlCheck = 12'h256;
-  localparam logic [11:0] RomWlExit = 12'h29f;
-  localparam logic [11:0] RomRtRg = 12'h2bc;
-  localparam logic [11:0] RomRtRe = 12'h366;
-  localparam logic [11:0] RomRtWe = 12'h512;
-  localparam logic [11:0] RomJobWl = 12'h6d8;
-  localparam logic [11:0] RomJobRg = 12'h6df;
-  localparam logic [11:0] RomJobRe = 12'h6e6;
-  localparam logic [11:0] RomJobWe = 12'h6ed;
-  localparam logic [11:0] RomJobFull = 12'h6f4;
-  localparam logic [11:0] RomJobApply = 12'h746;
-  localparam logic [11:0] RomJobTrack = 12'h7a6;
+  localparam logic [11:0] RomDispatchJob = 12'h0b0;
+  localparam logic [11:0] RomJobUnsupported = 12'h0d8;
+  localparam logic [11:0] RomJobTrkCfg = 12'h0e0;
+  localparam logic [11:0] RomWlEnter = 12'h22b;
+  localparam logic [11:0] RomWlCfg = 12'h236;
+  localparam logic [11:0] RomWlWait = 12'h245;
+  localparam logic [11:0] RomWlResults = 12'h251;
+  localparam logic [11:0] RomWlCheck = 12'h258;
+  localparam logic [11:0] RomWlExit = 12'h2a1;
+  localparam logic [11:0] RomRtRg = 12'h2be;
+  localparam logic [11:0] RomRtRe = 12'h368;
+  localparam logic [11:0] RomRtWe = 12'h514;
+  localparam logic [11:0] RomJobWl = 12'h6da;
+  localparam logic [11:0] RomJobRg = 12'h6e1;
+  localparam logic [11:0] RomJobRe = 12'h6e8;
+  localparam logic [11:0] RomJobWe = 12'h6ef;
+  localparam logic [11:0] RomJobFull = 12'h6f6;
+  localparam logic [11:0] RomJobApply = 12'h748;
+  localparam logic [11:0] RomJobTrack = 12'h7a8;
   localparam logic [11:0] RomTrkEnter = 12'h7bd;
   localparam logic [11:0] RomTrkExit = 12'h7c2;
 

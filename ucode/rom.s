@@ -174,7 +174,11 @@ idle_track_event:
     cmpi r1, 0
     br nz, idle_cmd
 
+; The mark is committed as job_track is entered, so an error anywhere in the
+; pass finds it
 idle_tick:
+    li r1, STEP_TRACK << 8
+    rwr RES_PROGRESS(r0), r1
     jmp job_track
 
 .protected end
@@ -1345,8 +1349,6 @@ apply_commit:
 ; around its probes itself.
 
 job_track:
-    li r1, STEP_TRACK << 8
-    rwr RES_PROGRESS(r0), r1
     movr r1, regs.param7
     movw edge.lane_mask, r1
     li r1, MPR_PATTERN

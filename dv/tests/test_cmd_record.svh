@@ -341,7 +341,10 @@ task automatic test_track_tick_error();
     u_apb.read(RegErrLast, last);
     pc = last[27:16];
     failed = causes[IrqJobFailed];
-    if (pc >= pass_start && pc < pass_end) where = 2;
+    // The error that meets the pass's entry checkpoint logs the first word of
+    // the pass and wins over the checkpoint, so that word counts as the loop
+    if (pc > pass_start && pc < pass_end) where = 2;
+    else if (pc == pass_start) where = 1;
     else if (pc >= rom_label("idle_track_event") && pc < rom_label("idle_tick") + 4) where = 1;
     else where = 0;
     counts[where]++;
