@@ -61,69 +61,58 @@ module cpt_apb_bfm #(
     $error("[apb] %s", msg);
   endfunction
 
+  // Every call hands its transfer to the one process below and waits for it to
+  // end. The simulator copies a task into each place that calls it, so the
+  // calls are kept to a few lines and the transfer is written once.
+  bit               call_pending = 1'b0;
+  bit               call_write;
+  bit               call_check;
+  bit               call_expect_err;
+  logic [AddrW-1:0] call_addr;
+  logic [DataW-1:0] call_wdata;
+  logic [3:0]       call_strb;
+  logic [DataW-1:0] call_rdata;
+  bit               call_err;
+  bit               call_timed_out;
+
   // One transfer. timed_out is set when pready stays low past max_wait.
   task automatic access(input bit write, input logic [AddrW-1:0] addr,
                         input logic [DataW-1:0] wdata, input logic [3:0] strb,
                         output logic [DataW-1:0] rdata, output bit err,
                         output bit timed_out);
-    int unsigned waits;
-    waits = 0;
-    timed_out = 1'b0;
-    req_sel = 1'b1;
-    req_enable = 1'b0;
-    req_write = write;
-    req_addr = addr;
-    req_wdata = write ? wdata : DataW'($urandom);
-    req_strb = write ? strb : 4'h0;
-    req_prot = 3'($urandom);
-    @(posedge clk_i);
-    req_enable = 1'b1;
-    @(posedge clk_i);
-    while (pready_i !== 1'b1) begin
-      waits++;
-      if (waits > max_wait) begin
-        timed_out = 1'b1;
-        break;
-      end
-      @(posedge clk_i);
-    end
-    rdata = prdata_i;
-    err = (pslverr_i === 1'b1);
-    last_waits = waits;
-    if (waits > max_waits_seen) max_waits_seen = waits;
-    accesses++;
-    req_sel = 1'b0;
-    req_enable = 1'b0;
-    if (verbose) begin
-      $display("[apb] %t %s 0x%04h %s 0x%08h err=%0d waits=%0d", $time, write ? "WR" : "RD",
-               addr, write ? "<-" : "->", write ? wdata : rdata, err, waits);
-    end
+    call_write = write;
+    call_check = 1'b0;
+    call_addr = addr;
+    call_wdata = wdata;
+    call_strb = strb;
+    call_pending = 1'b1;
+    wait (!call_pending);
+    rdata = call_rdata;
+    err = call_err;
+    timed_out = call_timed_out;
   endtask
 
   task automatic write(input logic [AddrW-1:0] addr, input logic [DataW-1:0] data,
                        input bit expect_err = 1'b0);
-    logic [DataW-1:0] rdata;
-    bit err;
-    bit timed_out;
-    access(1'b1, addr, data, 4'hF, rdata, err, timed_out);
-    if (timed_out) fail($sformatf("write 0x%04h: no pready within %0d wait states", addr, max_wait));
-    else if (err != expect_err) begin
-      fail($sformatf("write 0x%04h data 0x%08h: PSLVERR %0d, expected %0d", addr, data, err,
-                     expect_err));
-    end
+    call_write = 1'b1;
+    call_check = 1'b1;
+    call_expect_err = expect_err;
+    call_addr = addr;
+    call_wdata = data;
+    call_strb = 4'hF;
+    call_pending = 1'b1;
+    wait (!call_pending);
   endtask
 
   task automatic read(input logic [AddrW-1:0] addr, output logic [DataW-1:0] data,
                       input bit expect_err = 1'b0);
-    bit err;
-    bit timed_out;
-    access(1'b0, addr, '0, 4'h0, data, err, timed_out);
-    if (timed_out) fail($sformatf("read 0x%04h: no pready within %0d wait states", addr, max_wait));
-    else if (err != expect_err) begin
-      fail($sformatf("read 0x%04h: PSLVERR %0d, expected %0d", addr, err, expect_err));
-    end else if (!err && !allow_unknown && $isunknown(data)) begin
-      fail($sformatf("read 0x%04h: unknown read data 0x%08h", addr, data));
-    end
+    call_write = 1'b0;
+    call_check = 1'b1;
+    call_expect_err = expect_err;
+    call_addr = addr;
+    call_pending = 1'b1;
+    wait (!call_pending);
+    data = call_rdata;
   endtask
 
   task automatic check(input logic [AddrW-1:0] addr, input logic [DataW-1:0] expected,
@@ -135,6 +124,66 @@ module cpt_apb_bfm #(
                      expected, mask));
     end
   endtask
+
+  // Transfers, started in the time step of the call and ended at the edge that
+  // completes the access phase
+  initial begin
+    forever begin
+      int unsigned waits;
+      wait (call_pending);
+      waits = 0;
+      call_timed_out = 1'b0;
+      req_sel = 1'b1;
+      req_enable = 1'b0;
+      req_write = call_write;
+      req_addr = call_addr;
+      req_wdata = call_write ? call_wdata : DataW'($urandom);
+      req_strb = call_write ? call_strb : 4'h0;
+      req_prot = 3'($urandom);
+      @(posedge clk_i);
+      req_enable = 1'b1;
+      @(posedge clk_i);
+      while (pready_i !== 1'b1) begin
+        waits++;
+        if (waits > max_wait) begin
+          call_timed_out = 1'b1;
+          break;
+        end
+        @(posedge clk_i);
+      end
+      call_rdata = prdata_i;
+      call_err = (pslverr_i === 1'b1);
+      last_waits = waits;
+      if (waits > max_waits_seen) max_waits_seen = waits;
+      accesses++;
+      req_sel = 1'b0;
+      req_enable = 1'b0;
+      if (verbose) begin
+        $display("[apb] %t %s 0x%04h %s 0x%08h err=%0d waits=%0d", $time,
+                 call_write ? "WR" : "RD", call_addr, call_write ? "<-" : "->",
+                 call_write ? req_wdata : call_rdata, call_err, waits);
+      end
+
+      // Checks of write and read
+      if (call_check) begin
+        if (call_timed_out) begin
+          fail($sformatf("%s 0x%04h: no pready within %0d wait states",
+                         call_write ? "write" : "read", call_addr, max_wait));
+        end else if (call_err != call_expect_err) begin
+          if (call_write) begin
+            fail($sformatf("write 0x%04h data 0x%08h: PSLVERR %0d, expected %0d", call_addr,
+                           req_wdata, call_err, call_expect_err));
+          end else begin
+            fail($sformatf("read 0x%04h: PSLVERR %0d, expected %0d", call_addr, call_err,
+                           call_expect_err));
+          end
+        end else if (!call_write && !call_err && !allow_unknown && $isunknown(call_rdata)) begin
+          fail($sformatf("read 0x%04h: unknown read data 0x%08h", call_addr, call_rdata));
+        end
+      end
+      call_pending = 1'b0;
+    end
+  end
 
   initial verbose = $test$plusargs("APB_TRACE");
 

@@ -28,8 +28,8 @@ module tb
   `include "cpt_tb_regs.svh"
 
   logic clk;
-  logic rst_n;
-  logic phy_rst_n;
+  logic rst_n = 1'b1;
+  logic phy_rst_n = 1'b1;
 
   logic              psel;
   logic              penable;
@@ -116,6 +116,24 @@ module tb
     .phy_cap_gate_i         (cap_gate)
   );
 
+  // The block's outputs keep their start values up to the first clock edge,
+  // because the resets that its own flops make act only at that edge. The
+  // models see an idle bus until it has passed.
+  bit                       first_edge_seen = 1'b0;
+  dfi_cmd_t [NumPhases-1:0] model_cmd;
+  logic                     model_mstr_req;
+  logic                     model_upd_req;
+  logic                     model_wrdata_valid;
+  logic                     model_wl_pulse;
+
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
+  assign model_cmd = first_edge_seen ? phy_cmd : {NumPhases{DfiDeselect}};
+  assign model_mstr_req = first_edge_seen && phymstr_req;
+  assign model_upd_req = first_edge_seen && phyupd_req;
+  assign model_wrdata_valid = first_edge_seen && trn_wrdata_valid;
+  assign model_wl_pulse = first_edge_seen && wl_pulse;
+
   cpt_apb_bfm u_apb (
     .clk_i    (clk),
     .psel_o   (psel),
@@ -133,13 +151,13 @@ module tb
   cpt_dfi_mc_bfm u_mc (
     .clk_i              (clk),
     .mc_cmd_o           (mc_cmd),
-    .phy_cmd_i          (phy_cmd),
-    .phymstr_req_i      (phymstr_req),
+    .phy_cmd_i          (model_cmd),
+    .phymstr_req_i      (model_mstr_req),
     .phymstr_ack_o      (phymstr_ack),
     .phymstr_type_i     (phymstr_type),
     .phymstr_state_sel_i(phymstr_state_sel),
     .phymstr_cs_state_i (phymstr_cs_state),
-    .phyupd_req_i       (phyupd_req),
+    .phyupd_req_i       (model_upd_req),
     .phyupd_ack_o       (phyupd_ack),
     .phyupd_type_i      (phyupd_type),
     .block_owns_o       (block_owns),
@@ -151,16 +169,16 @@ module tb
     .NumBits (NumBits)
   ) u_phy (
     .clk_i             (clk),
-    .cmd_i             (phy_cmd),
+    .cmd_i             (model_cmd),
     .block_owns_i      (block_owns),
     .rd_dq_i           (rd_dq_dly),
     .wr_dq_i           (wr_dq_dly),
     .wr_dqs_i          (wr_dqs_dly),
     .rd_gate_i         (rd_gate_dly),
     .rd_vref_i         (rd_vref),
-    .trn_wrdata_valid_i(trn_wrdata_valid),
+    .trn_wrdata_valid_i(model_wrdata_valid),
     .trn_wrdata_i      (trn_wrdata),
-    .wl_pulse_i        (wl_pulse),
+    .wl_pulse_i        (model_wl_pulse),
     .cap_valid_o       (cap_valid),
     .cap_data_o        (cap_data),
     .cap_gate_o        (cap_gate)
@@ -168,6 +186,9 @@ module tb
 
   // Bookkeeping
   string       test_name = "";
+  bit          test_go = 1'b0;
+  bit          test_claimed = 1'b0;
+  bit          test_done = 1'b0;
   string       ucode_dir = "";
   int unsigned seed = 1;
   int unsigned tb_errors = 0;
@@ -318,9 +339,11 @@ module tb
   `include "test_swap.svh"
   `include "test_recovery.svh"
 
+  // The resets start released and fall in the update region of time zero, so
+  // that every flop sees an assertion edge whatever value it starts from
   initial begin
-    rst_n = 1'b0;
-    phy_rst_n = 1'b0;
+    rst_n <= 1'b0;
+    phy_rst_n <= 1'b0;
     void'($value$plusargs("TEST=%s", test_name));
     seed = $urandom;
     void'($value$plusargs("SEED=%d", seed));
@@ -342,52 +365,73 @@ module tb
     u_phy.randomize_truth(seed, $test$plusargs("CORNER") ? 1 : 0);
     $display("[tb] test %s seed %0d PatchEnable %0d EccEnable %0d", test_name, seed, PatchEnable,
              EccEnable);
-    case (test_name)
-      "apb_map": test_apb_map();
-      "reset_each": test_reset_each();
-      "wl_basic": test_wl_basic();
-      "wl_grant_withheld": test_wl_grant("withhold");
-      "wl_grant_last_cycle": test_wl_grant("last_cycle");
-      "wl_grant_at_bound": test_wl_grant("at_bound");
-      "wl_refresh_owed": test_wl_refresh();
-      "dfi_violation": test_dfi_violation();
-      "meet_param_read": test_meet_param_read();
-      "meet_cmd_read": test_meet_cmd_read();
-      "meet_result_drain": test_meet_result_drain();
-      "meet_cmd_during_job": test_meet_cmd_during_job();
-      "meet_track_during_job": test_meet_track_during_job();
-      "meet_abort_idle": test_meet_abort_idle();
-      "meet_abort_swap": test_meet_abort_swap();
-      "meet_irq_clear": test_meet_irq_clear();
-      "irq_causes": test_irq_causes();
-      "patch_wl_whole": test_patch_wl("wl_patch_whole");
-      "patch_wl_mid": test_patch_wl("wl_patch_mid");
-      "patch_reject": test_patch_reject();
-      "train_full": test_train_full();
-      "train_jobs": test_train_jobs(JobReadEye);
-      "train_write_eye": test_train_jobs(JobWriteEye);
-      "track_drift": test_track_drift();
-      "track_grant_withheld": test_track_grant("withhold");
-      "track_grant_at_bound": test_track_grant("at_bound");
-      "refresh_hold_overrun": test_refresh_hold_overrun();
-      "update_apply": test_update_apply();
-      "swap_mid_call": test_swap_mid_call();
-      "swap_back_to_back": test_swap_back_to_back();
-      "swap_shadow_locked": test_swap_shadow_locked();
-      "patch_protected": test_patch_protected();
-      "patch_mid_bad_offset": test_patch_mid_bad("offset");
-      "patch_mid_bad_signature": test_patch_mid_bad("signature");
-      "patch_bad_exit": test_patch_bad_exit();
-      "results_at_irq": test_results_at_irq();
-      "release_then_wait": test_release_then_wait();
-      "track_err_limit": test_track_err_limit();
-      "abort_restore": test_abort_restore();
-      "release_order": test_release_order();
-      "wb_overflow": test_wb_overflow();
-      "reset_in_track": test_reset_in_track();
-      default: tb_fail($sformatf("unknown test '%s'", test_name));
-    endcase
+    test_go = 1'b1;
+    wait_cycles(1);
+    if (test_claimed) begin
+      wait (test_done);
+    end else begin
+      tb_fail($sformatf("unknown test '%s'", test_name));
+    end
     finish_test();
   end
+
+  // Tests. Each one runs in a process of its own, started once the bench is set
+  // up. Every task a process calls is copied into it, and a process is built as
+  // one function, so a single process that called every test would give one
+  // function far too large to compile in good time.
+`define CPT_TB_TEST(NAME, CALL) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == NAME) begin \
+      test_claimed = 1'b1; \
+      CALL; \
+      test_done = 1'b1; \
+    end \
+  end
+
+  `CPT_TB_TEST("apb_map", test_apb_map())
+  `CPT_TB_TEST("reset_each", test_reset_each())
+  `CPT_TB_TEST("wl_basic", test_wl_basic())
+  `CPT_TB_TEST("wl_grant_withheld", test_wl_grant("withhold"))
+  `CPT_TB_TEST("wl_grant_last_cycle", test_wl_grant("last_cycle"))
+  `CPT_TB_TEST("wl_grant_at_bound", test_wl_grant("at_bound"))
+  `CPT_TB_TEST("wl_refresh_owed", test_wl_refresh())
+  `CPT_TB_TEST("dfi_violation", test_dfi_violation())
+  `CPT_TB_TEST("meet_param_read", test_meet_param_read())
+  `CPT_TB_TEST("meet_cmd_read", test_meet_cmd_read())
+  `CPT_TB_TEST("meet_result_drain", test_meet_result_drain())
+  `CPT_TB_TEST("meet_cmd_during_job", test_meet_cmd_during_job())
+  `CPT_TB_TEST("meet_track_during_job", test_meet_track_during_job())
+  `CPT_TB_TEST("meet_abort_idle", test_meet_abort_idle())
+  `CPT_TB_TEST("meet_abort_swap", test_meet_abort_swap())
+  `CPT_TB_TEST("meet_irq_clear", test_meet_irq_clear())
+  `CPT_TB_TEST("irq_causes", test_irq_causes())
+  `CPT_TB_TEST("patch_wl_whole", test_patch_wl("wl_patch_whole"))
+  `CPT_TB_TEST("patch_wl_mid", test_patch_wl("wl_patch_mid"))
+  `CPT_TB_TEST("patch_reject", test_patch_reject())
+  `CPT_TB_TEST("train_full", test_train_full())
+  `CPT_TB_TEST("train_jobs", test_train_jobs(JobReadEye))
+  `CPT_TB_TEST("train_write_eye", test_train_jobs(JobWriteEye))
+  `CPT_TB_TEST("track_drift", test_track_drift())
+  `CPT_TB_TEST("track_grant_withheld", test_track_grant("withhold"))
+  `CPT_TB_TEST("track_grant_at_bound", test_track_grant("at_bound"))
+  `CPT_TB_TEST("refresh_hold_overrun", test_refresh_hold_overrun())
+  `CPT_TB_TEST("update_apply", test_update_apply())
+  `CPT_TB_TEST("swap_mid_call", test_swap_mid_call())
+  `CPT_TB_TEST("swap_back_to_back", test_swap_back_to_back())
+  `CPT_TB_TEST("swap_shadow_locked", test_swap_shadow_locked())
+  `CPT_TB_TEST("patch_protected", test_patch_protected())
+  `CPT_TB_TEST("patch_mid_bad_offset", test_patch_mid_bad("offset"))
+  `CPT_TB_TEST("patch_mid_bad_signature", test_patch_mid_bad("signature"))
+  `CPT_TB_TEST("patch_bad_exit", test_patch_bad_exit())
+  `CPT_TB_TEST("results_at_irq", test_results_at_irq())
+  `CPT_TB_TEST("release_then_wait", test_release_then_wait())
+  `CPT_TB_TEST("track_err_limit", test_track_err_limit())
+  `CPT_TB_TEST("abort_restore", test_abort_restore())
+  `CPT_TB_TEST("release_order", test_release_order())
+  `CPT_TB_TEST("wb_overflow", test_wb_overflow())
+  `CPT_TB_TEST("reset_in_track", test_reset_in_track())
+
+`undef CPT_TB_TEST
 
 endmodule
