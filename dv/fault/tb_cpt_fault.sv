@@ -61,7 +61,7 @@ module tb_cpt_fault;
   } outcome_t;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Sequencer and checker
@@ -974,7 +974,8 @@ module tb_cpt_fault;
     int unsigned runs;
     int unsigned images;
     int unsigned per_site;
-    rst_n = 1'b0;
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     check_failures = 0;
     misses_listed = 0;
     injection_index = 0;

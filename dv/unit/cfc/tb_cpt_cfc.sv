@@ -23,7 +23,7 @@ module tb_cpt_cfc;
   // ---------------------------------------------------------------------------
 
   logic      clk;
-  logic      rst_n;
+  logic      rst_n = 1'b1;
   cfc_cfg_t  cfg;
   cfc_word_t word;
   cfc_exec_t exec_ev;
@@ -1731,7 +1731,8 @@ module tb_cpt_cfc;
 
   initial begin
     failures = 0;
-    rst_n = 1'b0;
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     cfg = '{timeout: 16'd100, retry_limit: 8'd3, err_limit: 8'd4};
     word = '0;
     exec_ev = '0;

@@ -15,8 +15,8 @@ module tb_cpt_ctx;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic rst_n_ext;
-  logic phy_rst_n_ext;
+  logic rst_n_ext = 1'b1;
+  logic phy_rst_n_ext = 1'b1;
   logic rst_n;
   logic phy_rst_n;
   logic blk_iso;
@@ -794,8 +794,9 @@ module tb_cpt_ctx;
     live_m = '0;
     committed_m = '0;
     model_reset_block();
-    rst_n_ext = 1'b0;
-    phy_rst_n_ext = 1'b0;
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n_ext <= 1'b0;
+    phy_rst_n_ext <= 1'b0;
     run(3);
     phy_rst_n_ext = 1'b1;
     rst_n_ext = 1'b1;

@@ -28,7 +28,7 @@ module tb_cpt_dce;
   } cmd_rec_t;
 
   logic clk = 1'b0;
-  logic rst_n;
+  logic rst_n = 1'b1;
   longint cyc = 0;
   int errors = 0;
 

@@ -26,7 +26,7 @@ module tb_cpt_patch;
   localparam logic [31:0] CtrlDisable = 32'h4;
 
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   sub_req_t req;
   sub_rsp_t rsp;
@@ -966,6 +966,8 @@ module tb_cpt_patch;
     logic [31:0] crc;
     string check;
 
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     req = '0;
     fetch_en = 1'b0;
     fetch_addr = '0;

@@ -18,7 +18,7 @@ module tb_cpt_patedge;
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -1616,6 +1616,8 @@ module tb_cpt_patedge;
   endtask
 
   initial begin
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     ureg_req = '0;
     edge_start = 1'b0;
     edge_mode = SweepLevel;

@@ -13,7 +13,7 @@ module tb_cpt_regs;
 
   logic clk = 1'b0;
   always #5 clk = ~clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
 
   // APB
   logic              psel;
@@ -726,6 +726,8 @@ module tb_cpt_regs;
 
   initial begin
     $display("tb_cpt_regs: PatchEnable %0d EccEnable %0d", PatchEnable, EccEnable);
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;

@@ -12,7 +12,7 @@ module tb_cpt_seq;
   // ---------------------------------------------------------------------------
 
   logic clk;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   initial begin
     clk = 1'b0;
@@ -1926,6 +1926,8 @@ module tb_cpt_seq;
   initial begin
     int n;
     int unsigned seed;
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     errors = 0;
     ready_pct = 60;
     cycle = 0;
