@@ -31,7 +31,7 @@ def parse_ranges(text):
 
 
 def read_points(path, points, spans, counted=True):
-    """Coverage points of the rtl/ files, summed over instances and runs."""
+    """Coverage points of the rtl/ and dv/ files, summed over instances and runs."""
     lines = Path(path).read_text().splitlines()
     if not lines or not lines[0].startswith("# SystemC::Coverage"):
         raise ParseError(f"{path}: not a Verilator coverage file")
@@ -59,7 +59,9 @@ def read_points(path, points, spans, counted=True):
             rel = source.relative_to(ROOT)
         except ValueError:
             continue
-        if rel.parts[0] != "rtl":
+        # Lines and branches of the RTL, and the cover properties of the RTL and of the
+        # testbench's checkers
+        if rel.parts[0] != "rtl" and not (rel.parts[0] == "dv" and fields["t"] == "user"):
             continue
         ident = (str(rel), int(fields["l"]), fields.get("n", ""), fields["t"], fields["o"])
         points[ident] += int(match.group(2)) if counted else 0
@@ -160,7 +162,7 @@ def main():
     print(f"{'total':32s} {totals[0]:>7d}/{totals[1]:<7d} {line_pct:6.1f} "
           f"{totals[2]:>7d}/{totals[3]:<7d} {branch_pct:6.1f}")
 
-    # Cover points of the RTL
+    # Cover points
     missed = [c for c in covers if c[3] == 0]
     print(f"\ncover points: {len(covers) - len(missed)} of {len(covers)} hit")
     for file, line, name, _count in missed:

@@ -16,11 +16,15 @@ sys.path.insert(0, str(ROOT / "dv"))
 
 from run_tests import parse_list, passed  # noqa: E402
 
+# The C++ is compiled at -O0: the build of a top-level testbench is most of
+# the target's time, and the runs are short next to it
 VERILATOR_FLAGS = [
     "--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "-O2", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique",
+    "--output-split", "20000", "--output-split-cfuncs", "20000",
     "-CFLAGS", "-O0",
+    str(ROOT / "dv" / "coverage" / "coverage.vlt"),
 ]
 
 
@@ -73,10 +77,9 @@ def run(test, binary, out, env, timeout):
     data = rundir / "coverage.dat"
     if data.exists():
         data.unlink()
-    # Flops start at zero. A testbench that sets its reset low in the declaration
-    # gives no negedge at time zero, so under random values the asynchronous
-    # resets would only act at the first clock edge.
-    cmd = [str(binary), f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+0",
+    # Every variable without an initial value starts at a random value drawn
+    # from the test's own seed, so a run can be repeated
+    cmd = [str(binary), f"+verilator+seed+{test['seed']}", "+verilator+rand+reset+2",
            f"+verilator+coverage+file+{data}", f"+UCODE_DIR={ROOT / 'build' / 'ucode'}",
            *test["plusargs"]]
     start = time.time()
@@ -97,6 +100,7 @@ def main():
     parser.add_argument("lists", nargs="+")
     parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
+    parser.add_argument("--builds", type=int, default=4, help="builds at a time")
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
@@ -115,32 +119,47 @@ def main():
     for name in missing:
         print(f"NOT RUN    test list {name} does not exist")
 
-    # Builds, a few at a time
-    keys = sorted({build_key(t) for t in tests}, key=source_size, reverse=True)
-    binaries = {}
+    # Builds of every testbench and parameter set, the largest first, and the
+    # census: cpt_top alone, stopped at time zero, so that RTL no test reaches
+    # still counts. The report ignores the census's hit counts. The tests of a
+    # build start as soon as it is done.
+    census_key = ("rtl/cpt_top.f", "cpt_top", ())
+    keys = sorted({build_key(t) for t in tests}, key=source_size, reverse=True) + [census_key]
     build_failures = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=3) as pool:
-        for key, binary, error in pool.map(lambda k: build(k, out, env, args.jobs), keys):
-            if binary is None:
-                build_failures.append((key, error))
-                print(f"BUILD-FAIL {key[1]} {' '.join(key[2])} ({key[0]}): {error}", flush=True)
-            else:
-                binaries[key] = binary
-                print(f"BUILT      {build_name(key)}", flush=True)
-
-    # Runs
     failures = []
     known = []
     datafiles = []
-    runnable = [t for t in tests if build_key(t) in binaries]
-    for test in tests:
-        if build_key(test) not in binaries:
-            failures.append(test["name"])
-            print(f"NOT RUN    {test['name']:24s} its testbench did not build", flush=True)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        jobs = [pool.submit(run, t, binaries[build_key(t)], out, env, args.timeout)
-                for t in runnable]
-        for job in jobs:
+    census = out / "census.dat"
+    if census.exists():
+        census.unlink()
+    start = time.time()
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.builds) as builder, \
+         concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as runner:
+        threads = max(1, args.jobs // args.builds)
+        builds = [builder.submit(build, k, out, env, threads) for k in keys]
+        runs = []
+        for done in concurrent.futures.as_completed(builds):
+            key, binary, error = done.result()
+            if binary is None:
+                build_failures.append((key, error))
+                print(f"BUILD-FAIL {key[1]} {' '.join(key[2])} ({key[0]}): {error}", flush=True)
+                for test in tests:
+                    if build_key(test) == key:
+                        failures.append(test["name"])
+                        print(f"NOT RUN    {test['name']:24s} its testbench did not build", flush=True)
+                continue
+            print(f"BUILT      {build_name(key):32s} {time.time() - start:7.1f} s", flush=True)
+            if key == census_key:
+                subprocess.run([str(binary), f"+verilator+coverage+file+{census}"],
+                               cwd=binary.parent, env=env, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.STDOUT)
+                if not census.exists():
+                    print("census run wrote no coverage data")
+                    build_failures.append((census_key, "no census data"))
+                continue
+            runs += [runner.submit(run, t, binary, out, env, args.timeout)
+                     for t in tests if build_key(t) == key]
+        for job in concurrent.futures.as_completed(runs):
             test, ok, seconds, data, log = job.result()
             if ok:
                 state = "PASS"
@@ -152,23 +171,7 @@ def main():
                 state = "FAIL"
                 failures.append(test["name"])
             print(f"{state:10s} {test['name']:24s} {seconds:7.1f} s  {log}", flush=True)
-
-    # Census: the whole block elaborated and stopped at time zero, so RTL that no
-    # test reaches still counts. Its hit counts are ignored by the report.
-    census = out / "census.dat"
-    if census.exists():
-        census.unlink()
-    census_key = ("rtl/cpt_top.f", "cpt_top", ())
-    _key, binary, error = build(census_key, out, env, args.jobs)
-    if binary is None:
-        print(f"BUILD-FAIL cpt_top census (rtl/cpt_top.f): {error}")
-        build_failures.append((census_key, error))
-    else:
-        subprocess.run([str(binary), f"+verilator+coverage+file+{census}"], cwd=binary.parent,
-                       env=env, stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT)
-        if not census.exists():
-            print("census run wrote no coverage data")
-            build_failures.append((census_key, "no census data"))
+    print(f"builds and runs took {time.time() - start:.0f} s")
 
     # Merge the passing runs only
     merged = out / "merged.dat"

@@ -339,6 +339,15 @@ module tb
   `include "test_swap.svh"
   `include "test_recovery.svh"
 
+  // Assertions wait for the first clock edge. A reset that one of the block's
+  // flops makes acts only at that edge when the flop starts at a random value.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // The resets start released and fall in the update region of time zero, so
   // that every flop sees an assertion edge whatever value it starts from
   initial begin
@@ -352,7 +361,8 @@ module tb
     if (!$value$plusargs("UCODE_DIR=%s", ucode_dir)) begin
       string candidates[4] = '{"../../ucode", "../../../ucode", "build/ucode", "../build/ucode"};
       foreach (candidates[i]) begin
-        int fd = $fopen($sformatf("%s/rom.hex", candidates[i]), "r");
+        int fd;
+        fd = $fopen($sformatf("%s/rom.hex", candidates[i]), "r");
         if (fd != 0) begin
           $fclose(fd);
           ucode_dir = candidates[i];

@@ -322,7 +322,8 @@ always @(posedge clk) begin
     if (u_mc.block_owns_o && order_grant < 0) order_grant = cycles;
     if (u_mc.block_owns_o) begin
       for (int p = 0; p < NumPhases; p++) begin
-        ddr_op_t op = decode(phy_cmd[p]);
+        ddr_op_t op;
+        op = decode(phy_cmd[p]);
         if (op.cmd == CmdRef) order_refs.push_back(cycles);
         if (op.cmd == CmdMrs) begin
           order_mrs.push_back(cycles);

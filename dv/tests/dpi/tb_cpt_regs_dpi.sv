@@ -256,6 +256,15 @@ module tb_cpt_regs_dpi;
     end
   end
 
+  // Assertions wait for the first clock edge. A reset that one of the block's
+  // flops makes acts only at that edge when the flop starts at a random value.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   initial begin
     int failures;
     failures = 0;

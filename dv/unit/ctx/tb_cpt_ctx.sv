@@ -789,6 +789,15 @@ module tb_cpt_ctx;
     if (count == 0) fail({"never exercised: ", what});
   endtask
 
+  // Assertions wait for the first clock edge. A reset that one of the block's
+  // flops makes acts only at that edge when the flop starts at a random value.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   initial begin
     $display("tb_cpt_ctx: NumLanes %0d", NumLanes);
     live_m = '0;
