@@ -1145,6 +1145,50 @@ module tb_cpt_patedge;
     check(ticks == 0, "no tick while disabled");
   endtask
 
+  // Descriptor queue at its limits, seen on the queue's own signals
+  int unsigned queue_peak = 0;
+  int unsigned queue_last_swaps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_pat.u_queue.count_q > queue_peak) queue_peak = u_pat.u_queue.count_q;
+      if (u_pat.u_queue.push && u_pat.u_queue.pop && (u_pat.u_queue.count_q == 1)) begin
+        queue_last_swaps++;
+      end
+    end
+  end
+
+  // One point of 32 bursts, a read every cycle and every capture 48 cycles
+  // late, fills the queue exactly. Then reads two cycles apart, each captured
+  // one cycle after it is issued, so a read arrives in the cycle in which the
+  // only queued one is captured.
+  task automatic test_queue_limits();
+    int unsigned prior;
+    $display("[%0d] descriptor queue full, and a push with the last pop", cycle);
+    prior = cap_errs;
+    ureg_write(SpacePat, PatIdxCapTimeout, 80);
+    dce_backpressure = 0;
+    burst_gap = 1;
+    latency = 48;
+    queue_peak = 0;
+    sweep_range(20, 20, 32, (1 << NumLanes) - 1);
+    run_sweep(SweepGate);
+    check(queue_peak == 32, $sformatf("queue peak %0d with 32 reads in flight", queue_peak));
+
+    burst_gap = 2;
+    latency = 1;
+    queue_last_swaps = 0;
+    sweep_range(20, 20, 8, (1 << NumLanes) - 1);
+    run_sweep(SweepGate);
+    check(queue_last_swaps != 0, "no read arrived as the only queued one was captured");
+    check(cap_errs == prior, "capture error at the queue's limits");
+
+    latency = 16;
+    burst_gap = 2;
+    dce_backpressure = 3;
+    ureg_write(SpacePat, PatIdxCapTimeout, 32);
+  endtask
+
   task automatic test_no_descriptor();
     int unsigned prior;
     $display("[%0d] capture with no descriptor", cycle);
@@ -1665,6 +1709,7 @@ module tb_cpt_patedge;
     test_tracking(1'b0);
     test_tracking(1'b1);
     test_tick();
+    test_queue_limits();
     test_no_descriptor();
     test_threshold();
     test_error_with_descriptor();
