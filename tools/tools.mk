@@ -2,9 +2,16 @@
 # or the equivalence checker lives here; the project Makefile uses only these
 # variables.
 
-# Simulator: {flist} {top} {seed} {params} {plusargs} are filled in by dv/run_tests.py
-SIM_TEMPLATE ?= poppy sim -f {flist} --top {top} --seed {seed} {params} {plusargs}
+# Simulator: {flist} {top} {seed} {start} {params} {plusargs} are filled in by dv/run_tests.py
+SIM_TEMPLATE ?= poppy sim -f {flist} --top {top} --seed {seed} {start} {params} {plusargs}
 SIM_PARAM ?= -G{name}={value}
+
+# Random start for make test: the RTL modules of the test's file list run in two
+# states from values drawn from the seed, the testbench in four. Poppy takes a
+# module name that the design lacks without a word, so the runner names only
+# modules of the file list. The mutant runner leaves {start} empty.
+SIM_START ?= --two-state=random:{seed}
+SIM_PART ?= --two-state-module {module}
 SIM_TOOL ?= poppy
 
 # Synthesis lint for make elab
