@@ -9,6 +9,8 @@ SHELL := /bin/bash
 export CPT_ROOT := $(CURDIR)
 export SIM_TEMPLATE
 export SIM_PARAM
+export SIM_START
+export SIM_PART
 
 BUILD := build
 PYTHON ?= python3
@@ -18,7 +20,7 @@ TOP_FLIST := rtl/cpt_top.f
 # The four shipped builds: PatchEnable EccEnable
 BUILDS := 1_1 0_1 1_0 0_0
 
-.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr model clean
+.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr clean
 
 all: lint test elab
 
@@ -55,9 +57,12 @@ unit: ucode
 top: ucode
 	$(PYTHON) dv/run_tests.py dv/tests/testlist
 
-# Line and branch coverage under Verilator, from the same test lists
+# Line and branch coverage and cover points under Verilator, from the same test lists
+COVERAGE_JOBS ?= $(shell nproc)
+
 coverage: ucode
-	$(PYTHON) dv/coverage/run_coverage.py dv/unit/testlist dv/tests/testlist --out $(BUILD)/coverage
+	$(PYTHON) dv/coverage/run_coverage.py dv/unit/testlist dv/tests/testlist --out $(BUILD)/coverage \
+	  --jobs $(COVERAGE_JOBS)
 
 # SymbiYosys proofs and covers of the harnesses under formal/
 formal:

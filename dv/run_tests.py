@@ -32,14 +32,39 @@ def parse_list(path):
     return tests
 
 
-def command(test, template, param_format):
+def rtl_modules(flist):
+    """Modules of the RTL that a file list names, one module per file."""
+    modules = []
+    for line in Path(flist).read_text().splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "-f" and len(words) == 2:
+            modules += rtl_modules(words[1].replace("${CPT_ROOT}", str(ROOT)))
+            continue
+        path = Path(words[0].replace("${CPT_ROOT}", str(ROOT)))
+        if path.suffix == ".sv" and path.parent == ROOT / "rtl" and not path.stem.endswith("_pkg"):
+            modules.append(path.stem)
+    return modules
+
+
+def random_start(test, start_format, part_format):
+    """Options that start the test's RTL from random values drawn from its seed."""
+    modules = rtl_modules(ROOT / test["flist"])
+    if not modules:
+        sys.exit(f"{test['name']}: its file list names no RTL module")
+    return " ".join([start_format.format(seed=test["seed"]),
+                     *[part_format.format(module=m) for m in modules]])
+
+
+def command(test, template, param_format, start=""):
     params = []
     for item in test["params"]:
         name, value = item.split("=", 1)
         params.append(param_format.format(name=name, value=value))
     plusargs = [f"+UCODE_DIR={ROOT / 'build' / 'ucode'}", *test["plusargs"]]
     return template.format(flist=str(ROOT / test["flist"]), top=test["top"],
-                           seed=test["seed"], params=" ".join(params),
+                           seed=test["seed"], start=start, params=" ".join(params),
                            plusargs=" ".join(plusargs))
 
 
@@ -63,8 +88,10 @@ def main():
 
     template = os.environ.get("SIM_TEMPLATE")
     param_format = os.environ.get("SIM_PARAM")
-    if not template or not param_format:
-        sys.exit("SIM_TEMPLATE and SIM_PARAM must come from the make include")
+    start_format = os.environ.get("SIM_START")
+    part_format = os.environ.get("SIM_PART")
+    if not template or not param_format or not start_format or not part_format:
+        sys.exit("SIM_TEMPLATE, SIM_PARAM, SIM_START and SIM_PART must come from the make include")
 
     env = dict(os.environ, CPT_ROOT=str(ROOT))
     tests = [t for lst in args.lists for t in parse_list(lst)]
@@ -78,7 +105,8 @@ def main():
     for test in tests:
         rundir = Path(args.out) / test["name"]
         rundir.mkdir(parents=True, exist_ok=True)
-        cmd = command(test, template, param_format)
+        cmd = command(test, template, param_format,
+                      random_start(test, start_format, part_format))
         start = time.time()
         try:
             proc = subprocess.run(shlex.split(cmd), cwd=rundir, env=env,
