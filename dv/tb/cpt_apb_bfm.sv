@@ -63,7 +63,9 @@ module cpt_apb_bfm #(
 
   // Every call hands its transfer to the one process below and waits for it to
   // end. The simulator copies a task into each place that calls it, so the
-  // calls are kept to a few lines and the transfer is written once.
+  // calls are kept to a few lines and the transfer is written once. The
+  // random read data and protection bits are drawn by the caller, from its own
+  // random state.
   bit               call_pending = 1'b0;
   bit               call_write;
   bit               call_check;
@@ -71,6 +73,7 @@ module cpt_apb_bfm #(
   logic [AddrW-1:0] call_addr;
   logic [DataW-1:0] call_wdata;
   logic [3:0]       call_strb;
+  logic [2:0]       call_prot;
   logic [DataW-1:0] call_rdata;
   bit               call_err;
   bit               call_timed_out;
@@ -83,8 +86,9 @@ module cpt_apb_bfm #(
     call_write = write;
     call_check = 1'b0;
     call_addr = addr;
-    call_wdata = wdata;
-    call_strb = strb;
+    call_wdata = write ? wdata : DataW'($urandom);
+    call_strb = write ? strb : 4'h0;
+    call_prot = 3'($urandom);
     call_pending = 1'b1;
     wait (!call_pending);
     rdata = call_rdata;
@@ -100,6 +104,7 @@ module cpt_apb_bfm #(
     call_addr = addr;
     call_wdata = data;
     call_strb = 4'hF;
+    call_prot = 3'($urandom);
     call_pending = 1'b1;
     wait (!call_pending);
   endtask
@@ -110,6 +115,9 @@ module cpt_apb_bfm #(
     call_check = 1'b1;
     call_expect_err = expect_err;
     call_addr = addr;
+    call_wdata = DataW'($urandom);
+    call_strb = 4'h0;
+    call_prot = 3'($urandom);
     call_pending = 1'b1;
     wait (!call_pending);
     data = call_rdata;
@@ -137,9 +145,9 @@ module cpt_apb_bfm #(
       req_enable = 1'b0;
       req_write = call_write;
       req_addr = call_addr;
-      req_wdata = call_write ? call_wdata : DataW'($urandom);
-      req_strb = call_write ? call_strb : 4'h0;
-      req_prot = 3'($urandom);
+      req_wdata = call_wdata;
+      req_strb = call_strb;
+      req_prot = call_prot;
       @(posedge clk_i);
       req_enable = 1'b1;
       @(posedge clk_i);
@@ -161,7 +169,7 @@ module cpt_apb_bfm #(
       if (verbose) begin
         $display("[apb] %t %s 0x%04h %s 0x%08h err=%0d waits=%0d", $time,
                  call_write ? "WR" : "RD", call_addr, call_write ? "<-" : "->",
-                 call_write ? req_wdata : call_rdata, call_err, waits);
+                 call_write ? call_wdata : call_rdata, call_err, waits);
       end
 
       // Checks of write and read
@@ -172,7 +180,7 @@ module cpt_apb_bfm #(
         end else if (call_err != call_expect_err) begin
           if (call_write) begin
             fail($sformatf("write 0x%04h data 0x%08h: PSLVERR %0d, expected %0d", call_addr,
-                           req_wdata, call_err, call_expect_err));
+                           call_wdata, call_err, call_expect_err));
           end else begin
             fail($sformatf("read 0x%04h: PSLVERR %0d, expected %0d", call_addr, call_err,
                            call_expect_err));

@@ -126,8 +126,6 @@ module tb
   logic                     model_wrdata_valid;
   logic                     model_wl_pulse;
 
-  always @(posedge clk) first_edge_seen <= 1'b1;
-
   assign model_cmd = first_edge_seen ? phy_cmd : {NumPhases{DfiDeselect}};
   assign model_mstr_req = first_edge_seen && phymstr_req;
   assign model_upd_req = first_edge_seen && phyupd_req;
@@ -189,6 +187,7 @@ module tb
   bit          test_go = 1'b0;
   bit          test_claimed = 1'b0;
   bit          test_done = 1'b0;
+  string       test_randstate;
   string       ucode_dir = "";
   int unsigned seed = 1;
   int unsigned tb_errors = 0;
@@ -339,15 +338,6 @@ module tb
   `include "test_swap.svh"
   `include "test_recovery.svh"
 
-  // Assertions wait for the first clock edge. A reset that one of the block's
-  // flops makes acts only at that edge when the flop starts at a random value.
-  initial begin
-    $assertoff;
-    @(posedge clk);
-    @(negedge clk);
-    $asserton;
-  end
-
   // The resets start released and fall in the update region of time zero, so
   // that every flop sees an assertion edge whatever value it starts from
   initial begin
@@ -375,6 +365,7 @@ module tb
     u_phy.randomize_truth(seed, $test$plusargs("CORNER") ? 1 : 0);
     $display("[tb] test %s seed %0d PatchEnable %0d EccEnable %0d", test_name, seed, PatchEnable,
              EccEnable);
+    test_randstate = process::self().get_randstate();
     test_go = 1'b1;
     wait_cycles(1);
     if (test_claimed) begin
@@ -388,12 +379,14 @@ module tb
   // Tests. Each one runs in a process of its own, started once the bench is set
   // up. Every task a process calls is copied into it, and a process is built as
   // one function, so a single process that called every test would give one
-  // function far too large to compile in good time.
+  // function far too large to compile in good time. The test takes over the
+  // random state of the setup, so that it draws what it drew when it ran there.
 `define CPT_TB_TEST(NAME, CALL) \
   initial begin \
     wait (test_go); \
     if (test_name == NAME) begin \
       test_claimed = 1'b1; \
+      process::self().set_randstate(test_randstate); \
       CALL; \
       test_done = 1'b1; \
     end \
@@ -443,5 +436,18 @@ module tb
   `CPT_TB_TEST("reset_in_track", test_reset_in_track())
 
 `undef CPT_TB_TEST
+
+  // Processes that draw no random numbers come last, so that those above keep
+  // the random seeds that they would have without them
+  always @(posedge clk) first_edge_seen <= 1'b1;
+
+  // Assertions wait for the first clock edge. A reset that one of the block's
+  // flops makes acts only at that edge when the flop starts at a random value.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
 
 endmodule

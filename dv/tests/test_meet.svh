@@ -618,10 +618,14 @@ task automatic test_irq_causes();
   wait_cause(IrqJobFailed, 2000, "JOB_FAILED");
   check_cause(IrqJobFailed, "JOB_FAILED");
 
-  // CAPTURE_ERR: a capture with no command outstanding
+  // CAPTURE_ERR: a capture with no command outstanding. The capture is forced
+  // from one falling edge to the next, so exactly one rising edge sees it
+  // whatever the order of processes at that edge.
+  @(negedge clk);
   force cap_valid = 1'b1;
-  wait_cycles(1);
+  @(negedge clk);
   release cap_valid;
+  wait_cycles(1);
   wait_cause(IrqCaptureErr, 2000, "CAPTURE_ERR");
   check_cause(IrqCaptureErr, "CAPTURE_ERR");
 
@@ -706,9 +710,11 @@ task automatic test_irq_causes();
 
   // FATAL last, because the sequencer stays halted: one capture error at ERR_LIMIT 1
   u_apb.write(RegErrLimit, 1);
+  @(negedge clk);
   force cap_valid = 1'b1;
-  wait_cycles(1);
+  @(negedge clk);
   release cap_valid;
+  wait_cycles(1);
   wait_cause(IrqFatal, 5000, "FATAL");
   u_apb.read(RegStatus, causes);
   if (!causes[StatusHalted]) tb_fail($sformatf("STATUS 0x%08h not halted after FATAL", causes));

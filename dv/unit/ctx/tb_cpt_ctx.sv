@@ -325,7 +325,9 @@ module tb_cpt_ctx;
 
     // Write buffer, block domain
     if (!rst_n) begin
-      if (wb_wr_ready || wb_rd_rsp.valid || res_rsp.ready || ureg_rsp.valid) begin
+      // At the first edge the block reset has not acted yet when its flop starts at a
+      // random value
+      if ((cycle > 1) && (wb_wr_ready || wb_rd_rsp.valid || res_rsp.ready || ureg_rsp.valid)) begin
         fail("a block-domain port answered in reset");
       end
       model_reset_block();
