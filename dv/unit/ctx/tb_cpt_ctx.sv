@@ -276,12 +276,17 @@ module tb_cpt_ctx;
     entry_t    head;
     int unsigned keep;
     phy_set_t  live_before;
+    bit        first_edge;
 
     cycle++;
     live_before = live_m;
 
+    // At the first edge a reset that a flop makes has not acted yet when the flop
+    // starts at a random value, so that edge counts as one in reset
+    first_edge = (cycle == 1);
+
     // Settings, PHY domain
-    if (!phy_rst_n) begin
+    if (!phy_rst_n || first_edge) begin
       live_m = '0;
       committed_m = '0;
       change_m = 1'b0;
@@ -324,10 +329,8 @@ module tb_cpt_ctx;
     end
 
     // Write buffer, block domain
-    if (!rst_n) begin
-      // At the first edge the block reset has not acted yet when its flop starts at a
-      // random value
-      if ((cycle > 1) && (wb_wr_ready || wb_rd_rsp.valid || res_rsp.ready || ureg_rsp.valid)) begin
+    if (!rst_n || first_edge) begin
+      if (!first_edge && (wb_wr_ready || wb_rd_rsp.valid || res_rsp.ready || ureg_rsp.valid)) begin
         fail("a block-domain port answered in reset");
       end
       model_reset_block();
