@@ -165,7 +165,12 @@ module tb_cpt_ctx;
   int unsigned n_phy_reset = 0;
   int unsigned n_first_access = 0;
 
+  // Nothing is judged at the first edge. The resets come from the flops of
+  // cpt_rst_ctrl, and one that starts at 0 gives no falling edge, so the flops
+  // behind it keep their random start values until that edge. The resets are
+  // held for the next edges too, which reset the model again.
   function automatic void fail(string what);
+    if (cycle <= 1) return;
     errors++;
     $error("cycle %0d: %s", cycle, what);
   endfunction
@@ -276,17 +281,12 @@ module tb_cpt_ctx;
     entry_t    head;
     int unsigned keep;
     phy_set_t  live_before;
-    bit        first_edge;
 
     cycle++;
     live_before = live_m;
 
-    // At the first edge a reset that a flop makes has not acted yet when the flop
-    // starts at a random value, so that edge counts as one in reset
-    first_edge = (cycle == 1);
-
     // Settings, PHY domain
-    if (!phy_rst_n || first_edge) begin
+    if (!phy_rst_n) begin
       live_m = '0;
       committed_m = '0;
       change_m = 1'b0;
@@ -329,8 +329,8 @@ module tb_cpt_ctx;
     end
 
     // Write buffer, block domain
-    if (!rst_n || first_edge) begin
-      if (!first_edge && (wb_wr_ready || wb_rd_rsp.valid || res_rsp.ready || ureg_rsp.valid)) begin
+    if (!rst_n) begin
+      if (wb_wr_ready || wb_rd_rsp.valid || res_rsp.ready || ureg_rsp.valid) begin
         fail("a block-domain port answered in reset");
       end
       model_reset_block();
