@@ -473,10 +473,11 @@ task automatic test_reset_in_track();
            phymstr_req);
   u_mc.aggressive_release = 1'b0;
   u_mc.traffic_enable = 1'b0;
-  // The reset restores the committed codes, which may land while a probe's
-  // burst waits for its capture
-  u_phy.restore_allowance = 1;
   #(ClockPeriod / 4);
+  // A probe's bursts may still wait for their captures, which the PHY model
+  // drops as in reset_each
+  flush_captures = 1'b1;
+  u_phy.pending.delete();
   rst_n = 1'b0;
   for (int k = 1; k <= 8; k++) begin
     wait_cycles(1);
@@ -492,7 +493,7 @@ task automatic test_reset_in_track();
   if (!bus_back) tb_fail("request still high 8 cycles into the block reset");
   if (restored_at > 3) tb_fail($sformatf("codes restored after edge %0d of the block reset, expected by edge 3", restored_at));
   rst_n = 1'b1;
-  u_phy.restore_allowance = 0;
+  flush_captures = 1'b0;
   wait_cycles(6);
 
   // The DRAM left in MPR mode is reinitialized by firmware through the
