@@ -1037,10 +1037,11 @@ module tb_cpt_patedge;
     for (int pass_index = 0; pass_index < 12; pass_index++) begin
       int drift;
       phy_set_t prior;
+      // Read eyes drift up in the per-lane run and down in the per-bit run, gates down
       drift = pass_index / 3;
       for (int b = 0; b < MaxBits; b++) begin
-        rd_lo[b] = center[b % NumBits] + drift - 4;
-        rd_hi[b] = center[b % NumBits] + drift + 4;
+        rd_lo[b] = center[b % NumBits] + (per_bit ? -drift : drift) - 4;
+        rd_hi[b] = center[b % NumBits] + (per_bit ? -drift : drift) + 4;
         rd_hole[b] = -1;
       end
       for (int l = 0; l < NumLanes; l++) begin
@@ -1107,7 +1108,8 @@ module tb_cpt_patedge;
     end
     for (int b = 0; b < NumBits; b++) begin
       if (lane_mask[b / LaneBits]) begin
-        check(live.rd_dq[b] >= center[b] + 1, $sformatf("bit %0d followed the drift", b));
+        check(per_bit ? (live.rd_dq[b] <= center[b] - 1) : (live.rd_dq[b] >= center[b] + 1),
+              $sformatf("bit %0d followed the drift", b));
       end else begin
         check(live.rd_dq[b] == center[b], $sformatf("untracked bit %0d stayed", b));
       end
