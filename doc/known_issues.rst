@@ -12,15 +12,18 @@ Checks not run
   top-level test from X are not written yet. ``syn/config.mk`` and
   ``syn/cpt_top.sdc`` are ready for the layout, and only a floorplan was
   tried.
-* ``make coverage`` is not part of CI, because its Verilator builds of the
-  top-level testbench take about half an hour. Its last run measured 95.9% of
-  lines and 98.0% of branches with the unit tests and part of the top-level
-  list, and it failed on seven cover properties that no test reached:
-  ``GrantAtBound`` and ``Expired`` in the window handshake (their top-level
-  tests had not found the assembler output in that run),
-  ``RequestWaitsForRelease``, ``MoveDown_C`` of the tracking engine,
-  ``Full_C`` of the descriptor queue and ``EventInClearCycle`` of the
-  sequencer.
+* ``make coverage`` was measured only on four cores (``COVERAGE_JOBS=4``),
+  where a build from a clean tree took 8 minutes 19 seconds. Its time on the eight cores
+  of CI is not measured. The census counts the default build only, so generate
+  branches of the reduced builds count only where a test builds them.
+* The random start of ``make test`` runs the RTL in two states, so its
+  ``$isunknown`` checks and ``_KNOWN`` assertions cannot fail there. Only the
+  four-state runs of ``make mutants`` still check them. The simulator marks
+  its two-state mode as a trial.
+* A block reset or PHY reset made by a flop that starts at 0 acts only at the
+  first clock edge, so the testbenches judge nothing at that edge (models,
+  assertions and the ctx checks). A fault that shows only at the first edge
+  after power-on is not seen.
 * ``make synth`` checks hold on an ideal clock without wires, and reset
   recovery and removal are not timed before placement. The RAM macro's
   library has one corner, which is used for both.
@@ -64,9 +67,6 @@ Top-level tests
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
   ``top_refresh_hold_overrun``) switch that report off around the error.
-* The top-level testbench builds under Verilator, but the build of the whole
-  list takes about half an hour, and the list has only been run there in
-  part.
 
 Design
 ------
@@ -85,6 +85,3 @@ Design
 * The unit test never sends a descriptor in the cycle the descriptor queue
   times out, so the head copy of the queue is not exercised for that case.
   ``HeadCopy_A`` checks the copy against the entry array in every other case.
-* The ctx and seq unit testbenches fail under Verilator when flops start at
-  random values, because their reset is low from the declaration and gives no
-  falling edge at time zero. The coverage runs start flops at zero.

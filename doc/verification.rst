@@ -4,33 +4,44 @@ Catalpa-PTS verification
 Coverage
 --------
 
-``make coverage`` builds every testbench of ``dv/unit/testlist`` (and of
-``dv/tests/testlist`` once that list exists) under Verilator with line and
-branch coverage and the RTL's cover properties
-(``--coverage-line --coverage-user``, assertions on, C++ at ``-O0``). It runs
-every test of the lists with its seed and parameters, merges the data of the
-passing runs with ``verilator_coverage`` and prints a table per RTL file.
-``dv/coverage/run_coverage.py`` does the runs and ``dv/coverage/report.py``
-the table. The target fails when a testbench does not build, a test fails, a
-data line cannot be parsed, lines or branches of the RTL as a whole are below
-90%, a cover point was never hit or an exclusion matches nothing.
+``make coverage`` builds every testbench of ``dv/unit/testlist`` and
+``dv/tests/testlist`` under Verilator with line and branch coverage and the
+cover properties (``--coverage-line --coverage-user``, assertions on). It runs
+every test of both lists with its seed, plusargs and parameters, merges the
+data of the passing runs with ``verilator_coverage`` and prints a table per
+RTL file. ``dv/coverage/run_coverage.py`` does the builds and runs, and
+``dv/coverage/report.py`` the table. CI runs the target after ``make test``.
+
+The target fails when a testbench does not build, a test fails (a listed known
+failure excepted), a data line cannot be parsed, lines or branches of the RTL
+as a whole are below 90%, a cover point was never hit or an exclusion matches
+nothing. The cover points are the cover properties of the RTL and those of the
+top-level testbench's checkers.
 
 We count a point once per source location, summed over every instance and
 run, so a module that is used in several testbenches gets the union. A census
 build of ``cpt_top`` is elaborated and stopped at time zero, and its points are
 added with no hits, so RTL that no test reaches still counts against the
 total. A line is hit when every block that contains it was entered. A branch
-is one arm of an ``if`` or of a ``?:``.
+is one arm of an ``if`` or of a ``?:``. ``dv/coverage/coverage.vlt`` switches
+the line and branch counters off in the testbench code, which keeps them out
+of the build.
 
-The flops start at zero in these runs. Several testbenches set their reset low
-in the declaration, which gives no falling edge at time zero, so with random
-start values the asynchronous resets would only act at the first clock edge.
-Under random start values ``ctx_unit`` stops on ``WbNoOverflow`` at time 5 and
-``seq_unit`` reports a request during reset at time 1, before the first clock
-edge.
+Each testbench and parameter set is built once, and all of its tests run from
+that one binary. Four builds run at a time, the four top-level parameter sets
+first, and the tests of a build start as soon as it is done. The C++ is
+compiled at ``-O0`` and split into files of about 20,000 statements, because
+the builds take most of the time and the runs are short. The top-level
+testbench starts every test in a process of its own, since a process is built
+as one C++ function with every task it calls copied into it. With all tests in
+one process that function was 69 MB of C++, and its build took about half an
+hour. The APB master likewise runs its transfers in one process of its own.
+A test takes over the random state of the setup process, so that it draws the
+same numbers as when the setup called it.
 
 Exclusions are listed in ``dv/coverage/exclusions``, one per line with its
-reason, and the report prints how many points each one removed.
+reason, and the report prints how many points each one removed. None is keyed
+to line numbers.
 
 ========================  ========  ===========================================
 File                      Selector  Reason
@@ -40,25 +51,75 @@ File                      Selector  Reason
                                     check the table against its image.
 ========================  ========  ===========================================
 
-Measured with ``make coverage`` on the unit list and the top-level list, in a
-run in which most top-level tests did not find the assembler's output and
-stopped early (the runner now passes it to every test):
+``COVERAGE_JOBS`` (the machine's core count by default) sets how many
+compiles and runs go at a time. Measured with ``make coverage
+COVERAGE_JOBS=4`` from a clean build folder (156 tests, 23 builds and the
+census), which took 8 minutes 19 seconds of wall time on four cores. The
+builds ended after 6.5 minutes, and ``fault_campaign``, at 3.5 minutes the
+longest run, took most of the rest.
 
 ===================  ===================  ==================
 Scope                Lines                Branches
 ===================  ===================  ==================
-RTL total            1550 / 1617 (95.9%)  751 / 766 (98.0%)
+RTL total            1602 / 1635 (98.0%)  754 / 766 (98.4%)
 ===================  ===================  ==================
 
-Of the 59 cover properties, 52 were hit. ``GrantAtBound`` and ``Expired``
-(``cpt_dce_win``, reached only by the top-level grant tests that stopped
-early), ``RequestWaitsForRelease``, ``MoveDown_C`` (``cpt_edge_track``),
-``Full_C`` (``cpt_pat_queue``) and ``EventInClearCycle`` (``cpt_seq_exec``)
-were not, so the target fails. The census covers the default build
-(``PatchEnable`` = 1, ``EccEnable`` = 1) only, so generate branches of the
-other builds count only where a test builds them. ``make coverage`` is not
-part of CI because its Verilator builds of the top-level testbench take about
-half an hour.
+All 61 cover points were hit: the 59 cover properties of the RTL and the two
+of the top-level checkers (``MstrWindowCover``, ``UpdWindowCover``). Of the
+seven missed in the run before, ``GrantAtBound`` of ``cpt_dce_win`` comes
+from ``dce_unit`` and the ``top_wl_grant_last_cycle`` lines, ``Expired`` from
+``dce_unit`` and the grant-withholding and ``irq_causes`` tests,
+``RequestWaitsForRelease`` from the ``top_meet_track_during_job`` lines and
+``EventInClearCycle`` of the sequencer from ``fault_clean`` and
+``fault_campaign``. ``Full_C`` and
+``PushAsLastPops_C`` of the descriptor queue come from a directed case of the
+pattern and edge unit test, which fills the queue to its 32 entries and then
+issues a read in the cycle the only queued one is captured. ``MoveDown_C`` of
+the tracking engine comes from the same test, whose per-bit tracking run now
+moves the read eyes down. The two known failures (``top_wl_lane_words`` and
+``top_swap_back_to_back_track``) are left out of the merge.
+
+The census covers the default build (``PatchEnable`` = 1, ``EccEnable`` = 1)
+only, so generate branches of the other builds count only where a test builds
+them.
+
+Initial state
+-------------
+
+Every run starts its flops from random values, with assertions on. The
+testbenches declare their resets released and assert them in the update region
+of time zero, so every asynchronous reset sees a falling edge, whatever a
+simulator does at time zero.
+
+==================  ===============================================================
+Run                 Start
+==================  ===============================================================
+``make test``       The RTL modules of the test's file list run in two states from
+                    values drawn from the test's seed, and the testbench runs in
+                    four states. The options are ``SIM_START`` and ``SIM_PART`` of
+                    ``tools/tools.mk``.
+``make coverage``   Every variable without an initial value, in the RTL and in the
+                    testbench, starts at a random value drawn from the test's seed
+                    (``+verilator+rand+reset+2``).
+``make mutants``    Four states, every flop unknown until its reset.
+``make formal``     Every register from reset.
+==================  ===============================================================
+
+In the two-state part of a ``make test`` run no value is unknown, so
+``$isunknown`` checks and the ``_KNOWN`` assertions of the RTL cannot fail
+there. The four-state runs of ``make mutants`` still see them. Note that the
+simulator takes a module name that the design lacks without a word, so the
+runner names only modules of the file list.
+
+A reset that one of the block's own flops makes (the PHY reset synchronizer
+and the block reset of ``cpt_rst_ctrl``) gets no falling edge at time zero
+when that flop starts at 0, so the flops behind it keep their start values
+until the first rising clock edge, where their reset branch runs. In a
+four-state run they are unknown until then. The testbenches allow for that
+one edge. The top-level bench shows an idle command bus and no request or
+training strobe to its models up to the first edge, and it and the DPI and ctx
+benches switch assertions on only after that edge. The ctx bench judges
+nothing at the first edge, and its resets are held for three more.
 
 Formal proofs
 -------------
@@ -546,8 +607,8 @@ the known issue of the lane words (see the known issues). ``apb_map`` runs in
 all four builds and checks that the registers of the missing lane and the
 patch window behave as the Register map section says.
 
-The 132 lines of ``dv/tests/testlist`` that use the top-level bench were run
-with the runner of ``make top`` on the microcode of ``make ucode``: 115 passed
-and 17 failed as listed known issues. The reduced builds add no known issue of
-their own beyond the ``abort_restore`` lines, which fail with their seeds in
-the default build too.
+The 156 tests of both lists were run with the runner of ``make test``, from
+the random start, on the microcode of ``make ucode``: 154 passed and 2 failed
+as listed known issues (``top_wl_lane_words`` and
+``top_swap_back_to_back_track``). The reduced builds add no known issue of
+their own.
