@@ -121,8 +121,8 @@ module tb_cpt_fault;
     string            retry_note;
   } outcome_t;
 
-  logic                                         clk;
-  logic                                         rst_n;
+  logic clk;
+  logic rst_n = 1'b1;
 
   // ---------------------------------------------------------------------------
   // Sequencer, checker and redirect CAM
@@ -168,7 +168,7 @@ module tb_cpt_fault;
   cfc_stat_t                                    cfc_stat;
   cfc_cfg_t                                     cfc_cfg;
 
-  logic                                         cam_rst_n;
+  logic                                         cam_rst_n = 1'b1;
   logic                                         cam_active;
   logic                                         redirect_en;
   logic                                         cam_wr_en;
@@ -1727,8 +1727,9 @@ module tb_cpt_fault;
     int unsigned images;
     int unsigned per_site;
     int unsigned runs;
-    rst_n = 1'b0;
-    cam_rst_n = 1'b0;
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
+    cam_rst_n <= 1'b0;
     cam_active = 1'b0;
     redirect_en = 1'b0;
     cam_wr_en = 1'b0;

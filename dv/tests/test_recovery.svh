@@ -322,7 +322,8 @@ always @(posedge clk) begin
     if (u_mc.block_owns_o && order_grant < 0) order_grant = cycles;
     if (u_mc.block_owns_o) begin
       for (int p = 0; p < NumPhases; p++) begin
-        ddr_op_t op = decode(phy_cmd[p]);
+        ddr_op_t op;
+        op = decode(phy_cmd[p]);
         if (op.cmd == CmdRef) order_refs.push_back(cycles);
         if (op.cmd == CmdMrs) begin
           order_mrs.push_back(cycles);
@@ -473,6 +474,10 @@ task automatic test_reset_in_track();
   u_mc.aggressive_release = 1'b0;
   u_mc.traffic_enable = 1'b0;
   #(ClockPeriod / 4);
+  // A probe's bursts may still wait for their captures, which the PHY model
+  // drops as in reset_each
+  flush_captures = 1'b1;
+  u_phy.pending.delete();
   rst_n = 1'b0;
   for (int k = 1; k <= 8; k++) begin
     wait_cycles(1);
@@ -488,6 +493,7 @@ task automatic test_reset_in_track();
   if (!bus_back) tb_fail("request still high 8 cycles into the block reset");
   if (restored_at > 3) tb_fail($sformatf("codes restored after edge %0d of the block reset, expected by edge 3", restored_at));
   rst_n = 1'b1;
+  flush_captures = 1'b0;
   wait_cycles(6);
 
   // The DRAM left in MPR mode is reinitialized by firmware through the

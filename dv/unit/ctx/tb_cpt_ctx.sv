@@ -15,8 +15,8 @@ module tb_cpt_ctx;
   logic clk = 1'b0;
   always #5 clk = ~clk;
 
-  logic rst_n_ext;
-  logic phy_rst_n_ext;
+  logic rst_n_ext = 1'b1;
+  logic phy_rst_n_ext = 1'b1;
   logic rst_n;
   logic phy_rst_n;
   logic blk_iso;
@@ -174,7 +174,12 @@ module tb_cpt_ctx;
   int unsigned n_phy_reset = 0;
   int unsigned n_first_access = 0;
 
+  // Nothing is judged at the first edge. The resets come from the flops of
+  // cpt_rst_ctrl, and one that starts at 0 gives no falling edge, so the flops
+  // behind it keep their random start values until that edge. The resets are
+  // held for the next edges too, which reset the model again.
   function automatic void fail(string what);
+    if (cycle <= 1) return;
     errors++;
     $error("cycle %0d: %s", cycle, what);
   endfunction
@@ -909,13 +914,23 @@ module tb_cpt_ctx;
     if (count == 0) fail({"never exercised: ", what});
   endtask
 
+  // Assertions wait for the first clock edge. A reset that one of the block's
+  // flops makes acts only at that edge when the flop starts at a random value.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   initial begin
     $display("tb_cpt_ctx: NumLanes %0d", NumLanes);
     live_m = '0;
     committed_m = '0;
     model_reset_block();
-    rst_n_ext = 1'b0;
-    phy_rst_n_ext = 1'b0;
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n_ext <= 1'b0;
+    phy_rst_n_ext <= 1'b0;
     run(3);
     phy_rst_n_ext = 1'b1;
     rst_n_ext = 1'b1;

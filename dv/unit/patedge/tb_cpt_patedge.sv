@@ -18,7 +18,7 @@ module tb_cpt_patedge;
   // ---------------------------------------------------------------------------
 
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   longint unsigned cycle = 0;
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -1087,10 +1087,11 @@ module tb_cpt_patedge;
     for (int pass_index = 0; pass_index < 12; pass_index++) begin
       int drift;
       phy_set_t prior;
+      // Read eyes drift up in the per-lane run and down in the per-bit run, gates down
       drift = pass_index / 3;
       for (int b = 0; b < MaxBits; b++) begin
-        rd_lo[b] = center[b % NumBits] + drift - 4;
-        rd_hi[b] = center[b % NumBits] + drift + 4;
+        rd_lo[b] = center[b % NumBits] + (per_bit ? -drift : drift) - 4;
+        rd_hi[b] = center[b % NumBits] + (per_bit ? -drift : drift) + 4;
         rd_hole[b] = -1;
       end
       for (int l = 0; l < NumLanes; l++) begin
@@ -1157,7 +1158,8 @@ module tb_cpt_patedge;
     end
     for (int b = 0; b < NumBits; b++) begin
       if (lane_mask[b / LaneBits]) begin
-        check(live.rd_dq[b] >= center[b] + 1, $sformatf("bit %0d followed the drift", b));
+        check(per_bit ? (live.rd_dq[b] <= center[b] - 1) : (live.rd_dq[b] >= center[b] + 1),
+              $sformatf("bit %0d followed the drift", b));
       end else begin
         check(live.rd_dq[b] == center[b], $sformatf("untracked bit %0d stayed", b));
       end
@@ -1193,6 +1195,50 @@ module tb_cpt_patedge;
       if (tick) ticks++;
     end
     check(ticks == 0, "no tick while disabled");
+  endtask
+
+  // Descriptor queue at its limits, seen on the queue's own signals
+  int unsigned queue_peak = 0;
+  int unsigned queue_last_swaps = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_pat.u_queue.count_q > queue_peak) queue_peak = u_pat.u_queue.count_q;
+      if (u_pat.u_queue.push && u_pat.u_queue.pop && (u_pat.u_queue.count_q == 1)) begin
+        queue_last_swaps++;
+      end
+    end
+  end
+
+  // One point of 32 bursts, a read every cycle and every capture 48 cycles
+  // late, fills the queue exactly. Then reads two cycles apart, each captured
+  // one cycle after it is issued, so a read arrives in the cycle in which the
+  // only queued one is captured.
+  task automatic test_queue_limits();
+    int unsigned prior;
+    $display("[%0d] descriptor queue full, and a push with the last pop", cycle);
+    prior = cap_errs;
+    ureg_write(SpacePat, PatIdxCapTimeout, 80);
+    dce_backpressure = 0;
+    burst_gap = 1;
+    latency = 48;
+    queue_peak = 0;
+    sweep_range(20, 20, 32, (1 << NumLanes) - 1);
+    run_sweep(SweepGate);
+    check(queue_peak == 32, $sformatf("queue peak %0d with 32 reads in flight", queue_peak));
+
+    burst_gap = 2;
+    latency = 1;
+    queue_last_swaps = 0;
+    sweep_range(20, 20, 8, (1 << NumLanes) - 1);
+    run_sweep(SweepGate);
+    check(queue_last_swaps != 0, "no read arrived as the only queued one was captured");
+    check(cap_errs == prior, "capture error at the queue's limits");
+
+    latency = 16;
+    burst_gap = 2;
+    dce_backpressure = 3;
+    ureg_write(SpacePat, PatIdxCapTimeout, 32);
   endtask
 
   task automatic test_no_descriptor();
@@ -1666,6 +1712,8 @@ module tb_cpt_patedge;
   endtask
 
   initial begin
+    // Released resets fall in the update region of time zero, so every flop sees the edge
+    rst_n <= 1'b0;
     ureg_req = '0;
     edge_start = 1'b0;
     edge_mode = SweepLevel;
@@ -1714,6 +1762,7 @@ module tb_cpt_patedge;
     test_tracking(1'b0);
     test_tracking(1'b1);
     test_tick();
+    test_queue_limits();
     test_no_descriptor();
     test_threshold();
     test_error_with_descriptor();
