@@ -96,5 +96,26 @@ synth:
 	  $(STA_RUN) syn/sta_check.tcl > $(SYNTH_OUT)/sta.log 2>&1 || { tail -20 $(SYNTH_OUT)/sta.log; exit 2; }
 	$(PYTHON) syn/synth_report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/summary.txt; exit $${PIPESTATUS[0]}
 
+# Layout of the synthesized netlist with the stock flow, from syn/config.mk.
+# The flow's netlist and SDC are taken as made, so that make does not rerun
+# the flow's own synthesis step on a second call.
+PNR_OUT = $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_RESULTS = $(CURDIR)/$(PNR_OUT)/results/asap7/cpt_top/base
+PNR_FLOW = $(MAKE) -C $(PNR_OUT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+           NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS)
+
+pnr: synth
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 2; }
+	@mkdir -p $(PNR_OUT)
+	@echo "layout: log in $(PNR_OUT)/flow.log"
+	@rm -rf $(addprefix $(PNR_OUT)/,logs objects reports results signoff)
+	@TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_OUT)/flow.log 2>&1 || { tail -30 $(PNR_OUT)/flow.log; exit 2; }
+	@echo "sign-off checks: log in $(PNR_OUT)/check.log"
+	@STA_DB=$(PNR_RESULTS)/6_final.odb STA_SDC=$(PNR_RESULTS)/6_final.sdc STA_SPEF=$(PNR_RESULTS)/6_final.spef \
+	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" STA_OUT=$(PNR_OUT)/signoff \
+	  $(STA_RUN) syn/route_check.tcl > $(PNR_OUT)/check.log 2>&1 || { tail -20 $(PNR_OUT)/check.log; exit 2; }
+	$(PYTHON) syn/pnr_report.py $(PNR_OUT) | tee $(PNR_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
 clean:
 	rm -rf $(BUILD)
