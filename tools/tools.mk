@@ -32,3 +32,10 @@ tool-check:
 
 # Layout: the stock OpenROAD-flow-scripts make flow, run under laypnr
 PNR_FLOW_VARS ?= OPENROAD_EXE=$(PNR_EXE)
+
+# Equivalence: the script writes the reference and the job file and runs the
+# checker; it ends 0 only on a proof
+EQUIV_RUN ?= tools/equiv.sh
+
+# Gate-level runs: the netlist with the kit's cell models, from X and untimed
+GLS_SIM_TEMPLATE ?= poppy sim -f {flist} --top {top} --seed {seed} -nospecify {params} {plusargs}
