@@ -18,7 +18,7 @@ TOP_FLIST := rtl/cpt_top.f
 # The four shipped builds: PatchEnable EccEnable
 BUILDS := 1_1 0_1 1_0 0_0
 
-.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr model clean
+.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr equiv gls model clean
 
 all: lint test elab
 
@@ -116,6 +116,32 @@ pnr: synth
 	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" STA_OUT=$(PNR_OUT)/signoff \
 	  $(STA_RUN) syn/route_check.tcl > $(PNR_OUT)/check.log 2>&1 || { tail -20 $(PNR_OUT)/check.log; exit 2; }
 	$(PYTHON) syn/pnr_report.py $(PNR_OUT) | tee $(PNR_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
+# Equivalence of the netlists of make synth and make pnr against the RTL
+EQUIV_OUT = $(BUILD)/equiv
+
+equiv:
+	@test -f $(SYNTH_OUT)/cpt_top.v || { echo "equiv: no netlist in $(SYNTH_OUT), run make synth"; exit 2; }
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr"; exit 2; }
+	@echo "equivalence: synthesized netlist"
+	@$(EQUIV_RUN) $(SYNTH_OUT)/cpt_top.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/synth $(call asap7_libs,SS)
+	@echo "equivalence: routed netlist"
+	@$(EQUIV_RUN) $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/routed $(call asap7_libs,SS)
+
+# Gate-level runs of the synthesized netlist from X, under the RTL's port
+# names through dv/gls/cpt_top.sv
+GLS_OUT = $(BUILD)/gls
+
+gls: synth ucode
+	@mkdir -p $(GLS_OUT)
+	@sed 's/^module cpt_top(/module cpt_top_netlist(/' $(SYNTH_OUT)/cpt_top.v > $(GLS_OUT)/cpt_top_netlist.v
+	@grep -q '^module cpt_top_netlist(' $(GLS_OUT)/cpt_top_netlist.v || { echo "gls: netlist has no module cpt_top"; exit 2; }
+	SIM_TEMPLATE='$(GLS_SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py dv/gls/testlist --out $(GLS_OUT) --timeout 3600
+	@for test in $$(awk '!/^#/ && NF {print $$1}' dv/gls/testlist); do \
+	  log=$(GLS_OUT)/$$test/run.log; \
+	  grep -Eq '^\[gls\] control outputs known on [1-9][0-9]* edges, unknown on 0,' $$log || { echo "gls: no clean X check in $$log"; exit 1; }; \
+	  echo "$$test: $$(grep '^\[gls\]' $$log)"; \
+	done
 
 clean:
 	rm -rf $(BUILD)
