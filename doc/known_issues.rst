@@ -7,11 +7,17 @@ is not run, or a weakness that is known, with its reason.
 Checks not run
 --------------
 
-* ``make pnr`` (layout, routing, DRC, timing at both corners after routing),
-  the equivalence check of the netlists, and the gate-level run of a
-  top-level test from X are not written yet. ``syn/config.mk`` and
-  ``syn/cpt_top.sdc`` are ready for the layout, and only a floorplan was
-  tried.
+* ``make pnr``, ``make equiv`` and ``make gls`` run outside CI and were last
+  run on the RTL of this branch only (``doc/signoff.rst``).
+* The equivalence proofs run with the control rule off, because the block
+  reset synchronizer samples ``rst_ni`` as data and the rule finds no partner
+  for its last flop. Glitches on register clears are not checked by the
+  proofs.
+* The final design-rule check counts by the router's rules. Its stricter
+  reading (staggered line ends, cuts at tight line ends) was not examined,
+  and the platform has no separate sign-off deck.
+* The gate-level runs are untimed (no SDF). Timing rests on the sign-off
+  timing of the routed design.
 * ``make coverage`` is not part of CI, because its Verilator builds of the
   top-level testbench take about half an hour. Its last run measured 95.9% of
   lines and 98.0% of branches with the unit tests and part of the top-level
@@ -22,8 +28,9 @@ Checks not run
   ``Full_C`` of the descriptor queue and ``EventInClearCycle`` of the
   sequencer.
 * ``make synth`` checks hold on an ideal clock without wires, and reset
-  recovery and removal are not timed before placement. The RAM macro's
-  library has one corner, which is used for both.
+  recovery and removal are not timed before placement. ``make pnr`` times
+  both after routing. The RAM macro's library has one corner, which is used
+  for both.
 
 Control-flow checking
 ---------------------

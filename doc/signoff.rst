@@ -1,0 +1,153 @@
+Catalpa-PTS sign-off
+====================
+
+The full-size build (``PatchEnable=1``, ``EccEnable=1``) is taken from RTL to
+GDS on ASAP7 at 400 MHz as one block. Synthesis writes a netlist at the slow
+corner, and the stock OpenROAD-flow-scripts flow places, routes and finishes
+that netlist under the router, from ``syn/config.mk`` and ``syn/cpt_top.sdc``.
+The result RAM and the four overlay bank halves are ``fakeram7_256x32``
+macros. We then time the routed design at both corners, prove both netlists
+equal to the RTL and run the synthesized netlist in the simulator from X.
+``tools/README.rst`` names the tool behind each step.
+
+The design is about 78,000 cells after synthesis, and the first full-size run
+closed, so no reduced-size or per-unit layout was needed.
+
+Targets
+-------
+
+None of these targets is part of the per-landing CI.
+
+===============  =============================================================
+Target           What it runs
+===============  =============================================================
+``make synth``   Synthesis at the slow corner and timing of the netlist (setup
+                 on an ideal clock, hold at the fast corner without wires)
+``make pnr``     ``make synth``, then the flow up to the final GDS, then
+                 ``syn/route_check.tcl`` on the routed database and
+                 ``syn/pnr_report.py`` on the reports
+``make equiv``   The synthesized and the routed netlist against the RTL, each
+                 as one flat proof (run ``make pnr`` first)
+``make gls``     ``make synth``, then the tests of ``dv/gls/testlist`` on the
+                 synthesized netlist with the testbench of ``dv/tb``
+===============  =============================================================
+
+Layout
+------
+
+The floorplan is set by utilisation (45%, density 0.60) with the macros
+placed by the flow and a 2 um halo. Before placement the reset nets are
+unbuffered, so ``syn/floorplan_pre.tcl`` cuts the recovery and removal checks
+for the floorplan step only and ``syn/floorplan_post.tcl`` restores them
+before the SDC is written. Every later step, and the sign-off timing, checks
+them on the buffered reset tree.
+
+``syn/route_check.tcl`` reads the final database with the flow's extracted
+parasitics and final SDC, with propagated clocks, and writes to
+``build/pnr/signoff``:
+
+* the wiring check and the routed flag,
+* a design-rule check of the final layout, fill included,
+* ``check_setup``, for ports without a minimum or maximum delay and for untimed
+  endpoints,
+* per corner, setup and hold by endpoint, the five worst paths of each,
+  recovery and removal, the ``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o`` path and any
+  slew, capacitance or fan-out violation.
+
+``syn/pnr_report.py`` fails on a missing report or section and on any line it
+cannot read, and then on negative setup, hold, recovery or removal slack at
+either corner, on any design-rule violation of the router or of the final
+check, on a wiring fault, on a limit violation and on any constraint gap
+other than the one listed below.
+
+Constraints
+-----------
+
+Every input and output has a minimum and a maximum delay on ``clk_i``. We give
+the logic outside 40% of the period (1,000 ps) as the maximum and 100 ps as
+the minimum, so the controller's command phases crossing the ownership mux
+have 500 ps. There is one kind of exception. Both reset inputs are
+asynchronous to the clock and synchronized inside, so paths from them are
+false. This leaves the data pin of the first flop of the block reset
+synchronizer untimed, which the report lists.
+
+Equivalence
+-----------
+
+Each proof compares the netlist against a flat reference written from the
+RTL, with the RAM macros compared at their pins and the synthesis stages as
+hints. Registers may be merged or moved (each power-up state of the netlist
+must act as one of the RTL). Unknown values of the reference must match any
+value. The rule that pairs every register driving a clear with one of the
+RTL is off. The block reset is ``rst_ni`` sampled as data by a synchronizer,
+so the rule finds no partner for ``u_rst_ctrl.blk_rst_n_q``, and glitches on
+clears are not looked for. Only a proof passes. A difference, a time-out or
+any other end fails the target.
+
+Gate-level runs
+---------------
+
+``dv/gls/cpt_top.sv`` gives the netlist (renamed ``cpt_top_netlist``) the
+ports and parameters of the RTL top, so the testbench and its bound checkers
+run unchanged. ``dv/gls/fakeram7_256x32.sv`` models the macro pins as the RAM
+wrapper's behavioral array behaves. The cell models run without timing, and
+every flop starts at X. ``dv/gls/cpt_gls_xcheck.sv`` checks on every clock
+edge after the first PHY reset, while both resets are high, that
+``pready_o``, ``pslverr_o``, ``irq_o``, ``dfi_phymstr_req_o``,
+``dfi_phyupd_req_o``, ``dfi_phy_cmd_o``, ``phy_trn_wrdata_valid_o`` and
+``phy_wl_pulse_o`` are known. ``make gls`` fails unless each test passes and
+reports known outputs on a nonzero count of edges and unknown ones on none.
+
+Measured figures
+----------------
+
+Slack is in ps. Layout figures come from one run of ``make pnr``, and the
+utilisation counts standard cells and macros against the core area.
+
+=================================================  =====================  ==================
+Figure                                             Measured               Measured by
+=================================================  =====================  ==================
+Cells, area after synthesis                        78,336 cells,          ``make synth``
+                                                   13,132.3 µm² with
+                                                   five macros
+Setup, slow corner, ideal clock                    +141.9                 ``make synth``
+Hold, fast corner, ideal clock, no wires           +14.9                  ``make synth``
+Setup, slow corner (WC), routed                    +105.8                 ``make pnr``
+Hold, slow corner (WC), routed                     +60.3                  ``make pnr``
+Setup, fast corner (BC), routed                    +313.1                 ``make pnr``
+Hold, fast corner (BC), routed                     +18.1                  ``make pnr``
+Recovery and removal, WC                           +1,839.0 and +127.2    ``make pnr``
+Recovery and removal, BC                           +2,150.6 and +54.9     ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +384.4                 ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +237.4                 ``make pnr``
+Design-rule violations (router, final check)       0 and 0                ``make pnr``
+Unrouted nets, wiring faults                       0                      ``make pnr``
+Utilisation                                        48.1%                  ``make pnr``
+Cells and area after layout                        90,929 standard cells  ``make pnr``
+                                                   (12,267.5 µm²),
+                                                   1,755.6 µm² of macros,
+                                                   die 30,646.4 µm²
+Synthesized netlist against RTL                    equivalent             ``make equiv``
+Routed netlist against RTL                         equivalent             ``make equiv``
+Gate-level tests passed from X, with every         4 of 4                 ``make gls``
+control output known after reset
+Wall time                                          18 s                   ``make synth``
+Wall time, with synthesis                          3 min 24 s             ``make pnr``
+Wall time                                          2 min 6 s              ``make equiv``
+Wall time, with synthesis                          1 min 50 s             ``make gls``
+=================================================  =====================  ==================
+
+The wall times were taken with four cores for the layout and three threads
+for the equivalence checker.
+
+Notes
+-----
+
+* The RAM macro's library has one corner, so the same macro timing serves the
+  slow and the fast corner.
+* The final design-rule check counts by the router's rules. It also lists a
+  stricter reading (staggered line ends and cuts at tight line ends) that it
+  does not count as violations, and that was not examined further. The
+  platform has no separate sign-off deck.
+* Hold is closest at the result RAM's address pins at the fast corner, where
+  the macro's own hold requirement sets the margin.
