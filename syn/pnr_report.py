@@ -150,6 +150,7 @@ def main():
     args = parser.parse_args()
 
     flow_logs = args.folder / "logs" / FLOW_TAIL
+    flow_results = args.folder / "results" / FLOW_TAIL
     flow_reports = args.folder / "reports" / FLOW_TAIL
     signoff = args.folder / "signoff"
 
@@ -166,6 +167,9 @@ def main():
             ],
         )
         route = metrics(flow_logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        gds = flow_results / "6_final.gds"
+        if not gds.is_file() or gds.stat().st_size == 0:
+            raise ReportError(f"{gds}: missing or empty")
         router_drc = drc_count(flow_reports / "5_route_drc.rpt")
         final_drc = drc_count(signoff / "drc.rpt")
         faults, routed = wiring(signoff / "wiring.rpt")
@@ -189,6 +193,7 @@ def main():
 
     print(f"cells          {finish['finish__design__instance__count__stdcell']} standard cells, "
           f"{finish['finish__design__instance__count__macros']} macros")
+    print(f"layout         {gds} ({gds.stat().st_size // 1024} KiB)")
     print(f"area           {finish['finish__design__instance__area__stdcell']:.1f} um2 cells, "
           f"{finish['finish__design__instance__area__macros']:.1f} um2 macros, "
           f"die {finish['finish__design__die__area']:.1f} um2")
