@@ -127,6 +127,19 @@ def wiring(path):
     return int(faults.group(1)), routed.group(1) == "1"
 
 
+def clear_sources(path):
+    """Pin counts by the source of register clears and presets."""
+    sources = []
+    for number, line in enumerate(read(path).splitlines(), 1):
+        match = re.match(r"^(\d+) (register|tie|port|logic|undriven|several) (\S+)$", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: unparsed line: {line}")
+        sources.append((int(match.group(1)), match.group(2), match.group(3)))
+    if not any(kind == "register" for _, kind, _ in sources):
+        raise ReportError(f"{path}: no clear comes from a register")
+    return sources
+
+
 def constraint_gaps(path):
     """Untimed endpoints and other constraint warnings of check_setup."""
     gaps = []
@@ -174,6 +187,7 @@ def main():
         final_drc = drc_count(signoff / "drc.rpt")
         faults, routed = wiring(signoff / "wiring.rpt")
         gaps, unexpected = constraint_gaps(signoff / "check_setup.rpt")
+        clears = clear_sources(signoff / "clears.rpt")
         corners = {}
         for tag in CORNERS:
             corners[tag] = {
@@ -220,6 +234,10 @@ def main():
     for tag, name in CORNERS.items():
         port = corners[tag]["port"]
         print(f"DFI cmd mux    {port['max']:.1f} ps max, {port['min']:.1f} ps min ({name})")
+    for count, kind, name in clears:
+        print(f"clear source   {count:6d} pins from {kind} {name}")
+        if kind not in ("register", "tie", "port"):
+            failures.append(f"{count} clear or preset pins driven by {kind} {name}")
     for name in gaps:
         print(f"untimed        {name} (false path from rst_ni)")
 

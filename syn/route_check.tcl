@@ -40,6 +40,60 @@ puts $channel "design routed $routed"
 close $channel
 drt::check_drc -output_file $out/drc.rpt
 
+# Sources of the register clears and presets
+# We follow each clear back through buffers and inverters. The equivalence
+# proofs do not look for glitches on clears, so a clear must come from a
+# register, a tie cell or a reset port, never from other logic.
+array set clear_source {}
+array set is_register {}
+foreach cell [all_registers -cells] {
+  set is_register([get_full_name $cell]) 1
+}
+
+proc clear_source_of {net} {
+  global clear_source is_register
+  set key [get_full_name $net]
+  if {[info exists clear_source($key)]} {
+    return $clear_source($key)
+  }
+  set drivers [get_pins -quiet -of_objects $net -filter "direction==output"]
+  if {[llength $drivers] == 1} {
+    set cell [get_cells -of_objects $drivers]
+    set master [get_property $cell ref_name]
+    if {[regexp {^(BUF|INV|CKINV|HB)} $master]} {
+      set input [get_pins -of_objects $cell -filter "direction==input"]
+      set result [clear_source_of [get_nets -of_objects $input]]
+    } elseif {[info exists is_register([get_full_name $cell])]} {
+      set result "register [get_full_name $cell]"
+    } elseif {[regexp {^TIE(HI|LO)} $master]} {
+      set result "tie $master"
+    } else {
+      set result "logic [get_full_name $cell]"
+    }
+  } elseif {[llength $drivers] == 0} {
+    set ports [get_ports -quiet -of_objects $net]
+    if {[llength $ports] == 1} {
+      set result "port [get_full_name $ports]"
+    } else {
+      set result "undriven $key"
+    }
+  } else {
+    set result "several $key"
+  }
+  set clear_source($key) $result
+  return $result
+}
+
+set clear_counts [dict create]
+foreach pin [all_registers -async_pins] {
+  dict incr clear_counts [clear_source_of [get_nets -of_objects $pin]]
+}
+set channel [open $out/clears.rpt w]
+dict for {source count} $clear_counts {
+  puts $channel "$count $source"
+}
+close $channel
+
 # Constraint gaps: ports without a min or max delay, untimed endpoints
 check_setup -verbose > $out/check_setup.rpt
 
