@@ -12,7 +12,9 @@ Checks not run
 * The equivalence proofs run with the control rule off, because the block
   reset synchronizer samples ``rst_ni`` as data and the rule finds no partner
   for its last flop. Glitches on register clears are not checked by the
-  proofs.
+  proofs. ``make pnr`` checks instead that every clear of the routed design
+  comes from a register, a tie cell or a reset port through buffers and
+  inverters, which is a structural check and not a proof.
 * The final design-rule check counts by the router's rules. Its stricter
   reading (staggered line ends, cuts at tight line ends) was not examined,
   and the platform has no separate sign-off deck.

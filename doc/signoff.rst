@@ -47,6 +47,8 @@ parasitics and final SDC, with propagated clocks, and writes to
 ``build/pnr/signoff``:
 
 * the wiring check and the routed flag,
+* the source of every register clear and preset, followed back through
+  buffers and inverters,
 * a design-rule check of the final layout, fill included,
 * ``check_setup``, for ports without a minimum or maximum delay and for untimed
   endpoints,
@@ -57,8 +59,9 @@ parasitics and final SDC, with propagated clocks, and writes to
 ``syn/pnr_report.py`` fails on a missing report or section and on any line it
 cannot read, and then on negative setup, hold, recovery or removal slack at
 either corner, on any design-rule violation of the router or of the final
-check, on a wiring fault, on a limit violation and on any constraint gap
-other than the one listed below.
+check, on a wiring fault, on a limit violation, on a clear or preset driven
+by logic other than a register, a tie cell or a reset port, and on any
+constraint gap other than the one listed below.
 
 Constraints
 -----------
@@ -81,7 +84,10 @@ must act as one of the RTL). Unknown values of the reference must match any
 value. The rule that pairs every register driving a clear with one of the
 RTL is off. The block reset is ``rst_ni`` sampled as data by a synchronizer,
 so the rule finds no partner for ``u_rst_ctrl.blk_rst_n_q``, and glitches on
-clears are not looked for. Only a proof passes. A difference, a time-out or
+clears are not looked for by the proofs. ``make pnr`` checks the routed design
+for them instead: every clear and preset comes from
+``u_rst_ctrl.blk_rst_n_q``, the PHY reset synchronizer, the ``phy_rst_ni``
+port or a tie cell, through buffers and inverters only. Only a proof passes. A difference, a time-out or
 any other end fails the target.
 
 Gate-level runs
