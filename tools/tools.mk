@@ -28,7 +28,7 @@ TOOL_VERSIONS = poppy --version; gatesyn --version; eqcheck --version; laypnr -v
 
 .PHONY: tool-check
 tool-check:
-	@for t in poppy gatesyn; do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
+	@for t in poppy gatesyn eqcheck $(PNR_EXE); do command -v $$t >/dev/null || { echo "missing tool: $$t"; exit 1; }; done
 
 # Layout: the stock OpenROAD-flow-scripts make flow, run under laypnr
 PNR_FLOW_VARS ?= OPENROAD_EXE=$(PNR_EXE)
