@@ -133,6 +133,7 @@ equiv:
 GLS_OUT = $(BUILD)/gls
 
 gls: synth ucode
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set (cell models)"; exit 2; }
 	@mkdir -p $(GLS_OUT)
 	@sed 's/^module cpt_top(/module cpt_top_netlist(/' $(SYNTH_OUT)/cpt_top.v > $(GLS_OUT)/cpt_top_netlist.v
 	@grep -q '^module cpt_top_netlist(' $(GLS_OUT)/cpt_top_netlist.v || { echo "gls: netlist has no module cpt_top"; exit 2; }
