@@ -46,7 +46,8 @@ them on the buffered reset tree.
 parasitics and final SDC, with propagated clocks, and writes to
 ``build/pnr/signoff``:
 
-* the wiring check and the routed flag,
+* the wiring check and the routed flag (antenna violations come from the
+  router's own report),
 * the source of every register clear and preset, followed back through
   buffers and inverters,
 * a design-rule check of the final layout, fill included,
@@ -87,8 +88,11 @@ so the rule finds no partner for ``u_rst_ctrl.blk_rst_n_q``, and glitches on
 clears are not looked for by the proofs. ``make pnr`` checks the routed design
 for them instead: every clear and preset comes from
 ``u_rst_ctrl.blk_rst_n_q``, the PHY reset synchronizer, the ``phy_rst_ni``
-port or a tie cell, through buffers and inverters only. Only a proof passes. A difference, a time-out or
-any other end fails the target.
+port or a tie cell, through buffers and inverters only. Only a proof passes.
+A difference, a time-out or any other end fails the target. As a check of the
+checker, one gate of a copy of the routed netlist was changed (an AND to an
+OR). That run found no counterexample but ended without a proof after about
+20 minutes, which fails the target.
 
 Gate-level runs
 ---------------

@@ -179,7 +179,10 @@ def main():
                 "finish__design__die__area",
             ],
         )
-        route = metrics(flow_logs / "5_2_route.json", ["detailedroute__route__drc_errors"])
+        route = metrics(
+            flow_logs / "5_2_route.json",
+            ["detailedroute__route__drc_errors", "detailedroute__antenna__violating__nets"],
+        )
         gds = flow_results / "6_final.gds"
         if not gds.is_file() or gds.stat().st_size == 0:
             raise ReportError(f"{gds}: missing or empty")
@@ -241,8 +244,12 @@ def main():
     for name in gaps:
         print(f"untimed        {name} (false path from rst_ni)")
 
+    antenna = int(route["detailedroute__antenna__violating__nets"])
+    print(f"antenna        {antenna} violating nets")
     if drc_total:
         failures.append(f"{drc_total} design rule violations")
+    if antenna:
+        failures.append(f"{antenna} nets with antenna violations")
     if unrouted:
         failures.append(f"{faults} wiring faults, design routed: {routed}")
     for name in unexpected:
