@@ -129,14 +129,16 @@ equiv:
 	@$(EQUIV_RUN) $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/routed $(call asap7_libs,SS)
 
 # Gate-level runs of the synthesized netlist from X, under the RTL's port
-# names through dv/gls/cpt_top.sv
+# names through dv/gls/cpt_top.sv. GLS_NETLIST can name the routed netlist.
 GLS_OUT = $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_OUT)/cpt_top.v
 
 gls: synth ucode
 	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set (cell models)"; exit 2; }
 	@mkdir -p $(GLS_OUT)
-	@sed 's/^module cpt_top(/module cpt_top_netlist(/' $(SYNTH_OUT)/cpt_top.v > $(GLS_OUT)/cpt_top_netlist.v
-	@grep -q '^module cpt_top_netlist(' $(GLS_OUT)/cpt_top_netlist.v || { echo "gls: netlist has no module cpt_top"; exit 2; }
+	@sed -E 's/^module cpt_top *\(/module cpt_top_netlist (/' $(GLS_NETLIST) > $(GLS_OUT)/cpt_top_netlist.v
+	@grep -q '^module cpt_top_netlist (' $(GLS_OUT)/cpt_top_netlist.v || { echo "gls: $(GLS_NETLIST) has no module cpt_top"; exit 2; }
+	@echo "gate-level runs of $(GLS_NETLIST)"
 	SIM_TEMPLATE='$(GLS_SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py dv/gls/testlist --out $(GLS_OUT) --timeout 3600
 	@for test in $$(awk '!/^#/ && NF {print $$1}' dv/gls/testlist); do \
 	  log=$(GLS_OUT)/$$test/run.log; \

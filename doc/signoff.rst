@@ -60,7 +60,7 @@ parasitics and final SDC, with propagated clocks, and writes to
 ``syn/pnr_report.py`` fails on a missing report or section and on any line it
 cannot read, and then on negative setup, hold, recovery or removal slack at
 either corner, on any design-rule violation of the router or of the final
-check, on a wiring fault, on a limit violation, on a clear or preset driven
+check, on a wiring fault or an antenna violation, on a limit violation, on a clear or preset driven
 by logic other than a register, a tie cell or a reset port, and on any
 constraint gap other than the one listed below.
 
@@ -107,6 +107,8 @@ edge after the first PHY reset, while both resets are high, that
 ``dfi_phyupd_req_o``, ``dfi_phy_cmd_o``, ``phy_trn_wrdata_valid_o`` and
 ``phy_wl_pulse_o`` are known. ``make gls`` fails unless each test passes and
 reports known outputs on a nonzero count of edges and unknown ones on none.
+``make gls GLS_NETLIST=build/pnr/results/asap7/cpt_top/base/6_final.v`` runs
+the same tests on the routed netlist.
 
 Measured figures
 ----------------
@@ -114,41 +116,43 @@ Measured figures
 Slack is in ps. Layout figures come from one run of ``make pnr``, and the
 utilisation counts standard cells and macros against the core area.
 
-=================================================  =====================  ==================
-Figure                                             Measured               Measured by
-=================================================  =====================  ==================
-Cells, area after synthesis                        78,336 cells,          ``make synth``
-                                                   13,132.3 µm² with
-                                                   five macros
-Setup, slow corner, ideal clock                    +141.9                 ``make synth``
-Hold, fast corner, ideal clock, no wires           +14.9                  ``make synth``
-Setup, slow corner (WC), routed                    +105.8                 ``make pnr``
-Hold, slow corner (WC), routed                     +60.3                  ``make pnr``
-Setup, fast corner (BC), routed                    +313.1                 ``make pnr``
-Hold, fast corner (BC), routed                     +18.1                  ``make pnr``
-Recovery and removal, WC                           +1,839.0 and +127.2    ``make pnr``
-Recovery and removal, BC                           +2,150.6 and +54.9     ``make pnr``
-``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +384.4                 ``make pnr``
-``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +237.4                 ``make pnr``
-Design-rule violations (router, final check)       0 and 0                ``make pnr``
-Unrouted nets, wiring faults                       0                      ``make pnr``
-Utilisation                                        48.1%                  ``make pnr``
-Cells and area after layout                        90,929 standard cells  ``make pnr``
+=================================================  ========================  ===================
+Figure                                             Measured                  Measured by
+=================================================  ========================  ===================
+Cells, area after synthesis                        78,336 cells,             ``make synth``
+                                                   13,132.3 µm² with five
+                                                   macros
+Setup, slow corner, ideal clock                    +141.9                    ``make synth``
+Hold, fast corner, ideal clock, no wires           +14.9                     ``make synth``
+Setup, slow corner (WC), routed                    +105.8                    ``make pnr``
+Hold, slow corner (WC), routed                     +60.3                     ``make pnr``
+Setup, fast corner (BC), routed                    +313.1                    ``make pnr``
+Hold, fast corner (BC), routed                     +18.1                     ``make pnr``
+Recovery and removal, WC                           +1,839.0 and +127.2       ``make pnr``
+Recovery and removal, BC                           +2,150.6 and +54.9        ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +384.4                    ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +237.4                    ``make pnr``
+Design-rule violations (router, final check)       0 and 0                   ``make pnr``
+Unrouted nets, wiring faults, antenna              0                         ``make pnr``
+Utilisation                                        48.1%                     ``make pnr``
+Cells and area after layout                        90,929 standard cells     ``make pnr``
                                                    (12,267.5 µm²),
                                                    1,755.6 µm² of macros,
                                                    die 30,646.4 µm²
-Synthesized netlist against RTL                    equivalent             ``make equiv``
-Routed netlist against RTL                         equivalent             ``make equiv``
-Gate-level tests passed from X, with every         4 of 4                 ``make gls``
+Synthesized netlist against RTL                    equivalent                ``make equiv``
+Routed netlist against RTL                         equivalent                ``make equiv``
+Gate-level tests passed from X, with every         4 of 4                    ``make gls``
 control output known after reset
-Wall time                                          18 s                   ``make synth``
-Wall time, with synthesis                          3 min 24 s             ``make pnr``
-Wall time                                          2 min 6 s              ``make equiv``
-Wall time, with synthesis                          1 min 50 s             ``make gls``
-=================================================  =====================  ==================
+Gate-level tests passed on the routed netlist      4 of 4                    ``make gls`` with
+                                                                             ``GLS_NETLIST``
+Wall time                                          18 s                      ``make synth``
+Wall time, with synthesis                          3 min 24 s                ``make pnr``
+Wall time, of both proofs                          2 min 6 s                 ``make equiv``
+Wall time, with synthesis                          1 min 8 s                 ``make gls``
+=================================================  ========================  ===================
 
-The wall times were taken with four cores for the layout and three threads
-for the equivalence checker.
+The wall times were taken on a shared machine, with four cores for the layout
+and three threads for the equivalence checker, and vary with its load.
 
 Notes
 -----
