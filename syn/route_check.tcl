@@ -14,10 +14,6 @@ foreach name {STA_DB STA_SDC STA_SPEF STA_WC_LIBS STA_BC_LIBS STA_OUT} {
 set out $::env(STA_OUT)
 file mkdir $out
 
-# The FF models of XOR2x2 and XNOR2x2 carry an extra non-unate arc that the
-# SS models lack. We silence that warning so it does not fill check_setup.
-suppress_message STA 1122
-
 define_corners WC BC
 foreach lib $::env(STA_WC_LIBS) {
   read_liberty -corner WC $lib
@@ -30,6 +26,10 @@ read_db $::env(STA_DB)
 read_sdc $::env(STA_SDC)
 set_propagated_clock [all_clocks]
 read_spef $::env(STA_SPEF)
+
+# Time once here, so that the libraries' notes on the first timing update go
+# to the log and not into a report
+report_worst_slack -max
 
 # Wiring and design rules
 set wiring_faults [check_wiring]
