@@ -99,7 +99,9 @@ Gate-level runs
 
 ``dv/gls/cpt_top.sv`` gives the netlist (renamed ``cpt_top_netlist``) the
 ports and parameters of the RTL top, so the testbench and its bound checkers
-run unchanged. ``dv/gls/fakeram7_256x32.sv`` models the macro pins as the RAM
+run unchanged. This holds only while the tests reach ``cpt_top`` through its
+ports. A test that reads an internal net of the RTL (``dut.track_tick``, say)
+does not compile against the netlist, and every gate-level test then fails. ``dv/gls/fakeram7_256x32.sv`` models the macro pins as the RAM
 wrapper's behavioral array behaves. The cell models run without timing, and
 every flop starts at X. ``dv/gls/cpt_gls_xcheck.sv`` checks on every clock
 edge after the first PHY reset, while both resets are high, that
