@@ -16,8 +16,9 @@ Checks not run
   comes from a register, a tie cell or a reset port through buffers and
   inverters, which is a structural check and not a proof.
 * The final design-rule check counts by the router's rules. Its stricter
-  reading (staggered line ends, cuts at tight line ends) was not examined,
-  and the platform has no separate sign-off deck.
+  reading (staggered line ends, cuts at tight line ends) was not examined.
+  The platform's KLayout deck has not been run to completion on the GDS (one
+  try was stopped after 31 minutes).
 * The gate-level runs are untimed (no SDF). Timing rests on the sign-off
   timing of the routed design.
 * ``make coverage`` is not part of CI, because its Verilator builds of the

@@ -163,7 +163,9 @@ Notes
   slow and the fast corner.
 * The final design-rule check counts by the router's rules. It also lists a
   stricter reading (staggered line ends and cuts at tight line ends) that it
-  does not count as violations, and that was not examined further. The
-  platform has no separate sign-off deck.
+  does not count as violations, and that was not examined further.
+* The platform's KLayout deck (``asap7.lydrc``) was started once on the final
+  GDS outside ``make pnr`` and stopped after 31 minutes, about a third of the
+  way through its rules, with no result. It is not part of the gate.
 * Hold is closest at the result RAM's address pins at the fast corner, where
   the macro's own hold requirement sets the margin.
