@@ -20,7 +20,7 @@ TOP_FLIST := rtl/cpt_top.f
 # The four shipped builds: PatchEnable EccEnable
 BUILDS := 1_1 0_1 1_0 0_0
 
-.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr clean
+.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr equiv gls clean
 
 all: lint test elab
 
@@ -100,6 +100,56 @@ synth:
 	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" \
 	  $(STA_RUN) syn/sta_check.tcl > $(SYNTH_OUT)/sta.log 2>&1 || { tail -20 $(SYNTH_OUT)/sta.log; exit 2; }
 	$(PYTHON) syn/synth_report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
+# Layout of the synthesized netlist with the stock flow, from syn/config.mk.
+# The flow's netlist and SDC are taken as made, so that make does not rerun
+# the flow's own synthesis step on a second call.
+PNR_OUT = $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_RESULTS = $(CURDIR)/$(PNR_OUT)/results/asap7/cpt_top/base
+PNR_FLOW = $(MAKE) -C $(PNR_OUT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+           NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS)
+
+pnr: synth
+	@test -n "$(FLOW_HOME)" || { echo "pnr: FLOW_HOME is not set"; exit 2; }
+	@mkdir -p $(PNR_OUT)
+	@echo "layout: log in $(PNR_OUT)/flow.log"
+	@rm -rf $(addprefix $(PNR_OUT)/,logs objects reports results signoff)
+	@TMPDIR=/tmp $(PNR_FLOW) finish > $(PNR_OUT)/flow.log 2>&1 || { tail -30 $(PNR_OUT)/flow.log; exit 2; }
+	@echo "sign-off checks: log in $(PNR_OUT)/check.log"
+	@STA_DB=$(PNR_RESULTS)/6_final.odb STA_SDC=$(PNR_RESULTS)/6_final.sdc STA_SPEF=$(PNR_RESULTS)/6_final.spef \
+	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" STA_OUT=$(PNR_OUT)/signoff \
+	  $(STA_RUN) syn/route_check.tcl > $(PNR_OUT)/check.log 2>&1 || { tail -20 $(PNR_OUT)/check.log; exit 2; }
+	$(PYTHON) syn/pnr_report.py $(PNR_OUT) | tee $(PNR_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
+# Equivalence of the netlists of make synth and make pnr against the RTL
+EQUIV_OUT = $(BUILD)/equiv
+
+equiv:
+	@test -f $(SYNTH_OUT)/cpt_top.v || { echo "equiv: no netlist in $(SYNTH_OUT), run make synth"; exit 2; }
+	@test -f $(PNR_RESULTS)/6_final.v || { echo "equiv: no routed netlist, run make pnr"; exit 2; }
+	@echo "equivalence: synthesized netlist"
+	@$(EQUIV_RUN) $(SYNTH_OUT)/cpt_top.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/synth $(call asap7_libs,SS)
+	@echo "equivalence: routed netlist"
+	@$(EQUIV_RUN) $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/routed $(call asap7_libs,SS)
+
+# Gate-level runs of the synthesized netlist from X, under the RTL's port
+# names through dv/gls/cpt_top.sv. GLS_NETLIST can name the routed netlist.
+GLS_OUT = $(BUILD)/gls
+GLS_NETLIST ?= $(SYNTH_OUT)/cpt_top.v
+
+gls: synth ucode
+	@test -n "$(FLOW_HOME)" || { echo "gls: FLOW_HOME is not set (cell models)"; exit 2; }
+	@mkdir -p $(GLS_OUT)
+	@sed -E 's/^module cpt_top *\(/module cpt_top_netlist (/' $(GLS_NETLIST) > $(GLS_OUT)/cpt_top_netlist.v
+	@grep -q '^module cpt_top_netlist (' $(GLS_OUT)/cpt_top_netlist.v || { echo "gls: $(GLS_NETLIST) has no module cpt_top"; exit 2; }
+	@echo "gate-level runs of $(GLS_NETLIST)"
+	SIM_TEMPLATE='$(GLS_SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py dv/gls/testlist --out $(GLS_OUT) --timeout 3600
+	@for test in $$(awk '!/^#/ && NF {print $$1}' dv/gls/testlist); do \
+	  log=$(GLS_OUT)/$$test/run.log; \
+	  grep -Eq '^\[gls\] control outputs known on [1-9][0-9]* edges, unknown on 0,' $$log || { echo "gls: no clean X check in $$log"; exit 1; }; \
+	  echo "$$test: $$(grep '^\[gls\]' $$log)"; \
+	done
 
 clean:
 	rm -rf $(BUILD)

@@ -7,11 +7,20 @@ is not run, or a weakness that is known, with its reason.
 Checks not run
 --------------
 
-* ``make pnr`` (layout, routing, DRC, timing at both corners after routing),
-  the equivalence check of the netlists, and the gate-level run of a
-  top-level test from X are not written yet. ``syn/config.mk`` and
-  ``syn/cpt_top.sdc`` are ready for the layout, and only a floorplan was
-  tried.
+* ``make pnr``, ``make equiv`` and ``make gls`` run outside CI and were last
+  run on the RTL of this branch only (``doc/signoff.rst``).
+* The equivalence proofs run with the control rule off, because the block
+  reset synchronizer samples ``rst_ni`` as data and the rule finds no partner
+  for its last flop. Glitches on register clears are not checked by the
+  proofs. ``make pnr`` checks instead that every clear of the routed design
+  comes from a register, a tie cell or a reset port through buffers and
+  inverters, which is a structural check and not a proof.
+* The final design-rule check counts by the router's rules. Its stricter
+  reading (staggered line ends, cuts at tight line ends) was not examined.
+  The platform's KLayout deck has not been run to completion on the GDS (one
+  try was stopped after 31 minutes).
+* The gate-level runs are untimed (no SDF). Timing rests on the sign-off
+  timing of the routed design.
 * ``make coverage`` was measured only on four cores (``COVERAGE_JOBS=4``),
   where a build from a clean tree took 8 minutes 19 seconds. Its time on the eight cores
   of CI is not measured. The census counts the default build only, so generate
@@ -25,8 +34,9 @@ Checks not run
   assertions and the ctx checks). A fault that shows only at the first edge
   after power-on is not seen.
 * ``make synth`` checks hold on an ideal clock without wires, and reset
-  recovery and removal are not timed before placement. The RAM macro's
-  library has one corner, which is used for both.
+  recovery and removal are not timed before placement. ``make pnr`` times
+  both after routing. The RAM macro's library has one corner, which is used
+  for both.
 
 Control-flow checking
 ---------------------
