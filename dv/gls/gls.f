@@ -1,3 +1,4 @@
++define+CPT_GATE_LEVEL
 +incdir+${CPT_ROOT}/dv/tb
 +incdir+${CPT_ROOT}/dv/tests
 ${CPT_ROOT}/rtl/cpt_pkg.sv

@@ -402,6 +402,11 @@ task automatic test_meet_track_with_cmd();
   logic [31:0] causes;
   bit seen;
   bit watching = 1'b1;
+`ifdef CPT_GATE_LEVEL
+  // The tick and command events are nets inside the RTL
+  tb_fail("meet_track_with_cmd runs on the RTL only");
+  return;
+`endif
   bringup(1'b1);
   u_mc.ack_mode[1] = u_mc.AckDelay;
   u_mc.ack_delay[1] = 4;
@@ -413,9 +418,11 @@ task automatic test_meet_track_with_cmd();
         wait_cycles(1);
         if (phymstr_req === 1'b1 && req_before !== 1'b1 && phymstr_type == 2'd0) track_requests.push_back(cycles);
         req_before = phymstr_req;
+`ifndef CPT_GATE_LEVEL
         if (dut.track_tick === 1'b1) ticks.push_back(cycles);
         if (dut.cmd_evt === 1'b1) cmd_events.push_back(cycles);
         if (dut.track_tick === 1'b1 && dut.cmd_evt === 1'b1) both_at = cycles;
+`endif
       end
     end
   join_none
