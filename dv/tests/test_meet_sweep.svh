@@ -222,9 +222,11 @@ task automatic test_track_tick_with_cmd();
       tb_fail($sformatf("%s: the testbench is late for its write", what));
       break;
     end
-    wait_cycles(int'(target - cycles));
+    // Counted ahead of the wait, because at offset 0 the request rises in the
+    // write's own cycle and the monitor may push it before or after this process
     tracks = track_rises.size();
     updates = update_rises.size();
+    wait_cycles(int'(target - cycles));
     written = cycles;
     u_apb.write(RegCmd, ApplyJob);
     while ((track_rises.size() == tracks || update_falls.size() <= updates || phymstr_req === 1'b1) &&
