@@ -26,9 +26,10 @@ Checks not run
   of CI is not measured. The census counts the default build only, so generate
   branches of the reduced builds count only where a test builds them.
 * The random start of ``make test`` runs the RTL in two states, so its
-  ``$isunknown`` checks and ``_KNOWN`` assertions cannot fail there. Only the
-  four-state runs of ``make mutants`` still check them. The simulator marks
-  its two-state mode as a trial.
+  ``$isunknown`` checks and ``_KNOWN`` assertions cannot fail there. The
+  sixteen ``_x`` lines of the test lists run in four states from unknown
+  values and check them, and so do the runs of ``make mutants``, but the rest
+  of the lists does not. The simulator marks its two-state mode as a trial.
 * A block reset or PHY reset made by a flop that starts at 0 acts only at the
   first clock edge, so the testbenches judge nothing at that edge (models,
   assertions and the ctx checks). A fault that shows only at the first edge

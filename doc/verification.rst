@@ -86,7 +86,8 @@ them.
 Initial state
 -------------
 
-Every run starts its flops from random values, with assertions on. The
+Every run starts its flops from random values or from unknown values, with
+assertions on. The
 testbenches declare their resets released and assert them in the update region
 of time zero, so every asynchronous reset sees a falling edge, whatever a
 simulator does at time zero.
@@ -97,7 +98,9 @@ Run                 Start
 ``make test``       The RTL modules of the test's file list run in two states from
                     values drawn from the test's seed, and the testbench runs in
                     four states. The options are ``SIM_START`` and ``SIM_PART`` of
-                    ``tools/tools.mk``.
+                    ``tools/tools.mk``. Lines with ``START=x`` (seven unit tests
+                    and nine top-level tests, named ``_x``) run in four states
+                    from unknown values instead.
 ``make coverage``   Every variable without an initial value, in the RTL and in the
                     testbench, starts at a random value drawn from the test's seed
                     (``+verilator+rand+reset+2``).
@@ -107,7 +110,8 @@ Run                 Start
 
 In the two-state part of a ``make test`` run no value is unknown, so
 ``$isunknown`` checks and the ``_KNOWN`` assertions of the RTL cannot fail
-there. The four-state runs of ``make mutants`` still see them. Note that the
+there. The ``_x`` lines and the four-state runs of ``make mutants`` still see
+them. Note that the
 simulator takes a module name that the design lacks without a word, so the
 runner names only modules of the file list.
 

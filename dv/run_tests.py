@@ -13,7 +13,11 @@ ROOT = Path(__file__).resolve().parent.parent
 
 
 def parse_list(path):
-    """Each line: name flist top seed known [PARAM=V ...] [+plusarg ...]."""
+    """Each line: name flist top seed known [PARAM=V ...] [+plusarg ...].
+
+    The word START=x runs the line in four states from unknown values instead
+    of the random two-state start.
+    """
     tests = []
     for number, line in enumerate(Path(path).read_text().splitlines(), 1):
         line = line.split("#", 1)[0].strip()
@@ -22,12 +26,13 @@ def parse_list(path):
         words = line.split()
         if len(words) < 5 or words[4] not in ("yes", "no"):
             sys.exit(f"{path}:{number}: cannot parse test line")
-        params = [w for w in words[5:] if not w.startswith("+")]
+        params = [w for w in words[5:] if not w.startswith("+") and w != "START=x"]
         plusargs = [w for w in words[5:] if w.startswith("+")]
         tests.append({
             "name": words[0], "flist": words[1], "top": words[2],
             "seed": words[3], "known": words[4] == "yes",
             "params": params, "plusargs": plusargs,
+            "x_start": "START=x" in words[5:],
         })
     return tests
 
@@ -105,8 +110,8 @@ def main():
     for test in tests:
         rundir = Path(args.out) / test["name"]
         rundir.mkdir(parents=True, exist_ok=True)
-        cmd = command(test, template, param_format,
-                      random_start(test, start_format, part_format))
+        start_options = "" if test["x_start"] else random_start(test, start_format, part_format)
+        cmd = command(test, template, param_format, start_options)
         start = time.time()
         try:
             proc = subprocess.run(shlex.split(cmd), cwd=rundir, env=env,
