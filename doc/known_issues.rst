@@ -7,8 +7,9 @@ is not run, or a weakness that is known, with its reason.
 Checks not run
 --------------
 
-* ``make pnr``, ``make equiv`` and ``make gls`` run outside CI and were last
-  run on the RTL of this branch only (``doc/signoff.rst``).
+* ``make pnr``, ``make equiv`` and ``make gls`` run outside CI. They were run
+  on the release RTL and passed (``doc/signoff.rst``), but CI does not repeat
+  them, so a later RTL change is not laid out until someone runs them again.
 * The equivalence proofs run with the control rule off, because the block
   reset synchronizer samples ``rst_ni`` as data and the rule finds no partner
   for its last flop. Glitches on register clears are not checked by the
@@ -21,10 +22,10 @@ Checks not run
   try was stopped after 31 minutes).
 * The gate-level runs are untimed (no SDF). Timing rests on the sign-off
   timing of the routed design.
-* ``make coverage`` was measured only on four cores (``COVERAGE_JOBS=4``),
-  where a build from a clean tree took 8 minutes 19 seconds. Its time on the eight cores
-  of CI is not measured. The census counts the default build only, so generate
-  branches of the reduced builds count only where a test builds them.
+* ``make coverage`` takes about 19 minutes on eight cores, most of it in the
+  three fault-campaign seeds, so CI as a whole runs past the half hour it
+  aims at. The census counts the default build only, so generate branches of
+  the reduced builds count only where a test builds them.
 * The random start of ``make test`` runs the RTL in two states, so its
   ``$isunknown`` checks and ``_KNOWN`` assertions cannot fail there. The
   sixteen ``_x`` lines of the test lists run in four states from unknown
@@ -42,19 +43,20 @@ Checks not run
 Control-flow checking
 ---------------------
 
-* Of 4,073 upsets of the target population that alter control flow in
+* Of 4,070 upsets of the target population that alter control flow in
   ``fault_campaign``, ``fault_campaign_seed2`` and ``fault_campaign_seed3``,
-  4,058 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
+  4,055 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
   target. Nine misses are upsets of the hit bit of a taken redirect, after
   which the replaced ROM code runs on a legal path that no check can see. On
-  its own that site reaches 89.2% (74 of 83). In the other six, four PC
-  upsets and two false CAM hits land on the entry of a block of the same
-  entry class.
-* Upsets of the loop counters (108 that altered control flow), the registers
-  (41) and the WAITT timer (46) are never detected. A wrong count or branch
+  its own that site reaches 89.2% (74 of 83). In the other six, three PC
+  upsets and three false CAM hits land on the entry of a block of the same
+  entry class, and one of them is caught 2,637 cycles late.
+* Upsets of the loop counters (98 that altered control flow), the registers
+  (47) and the WAITT timer (55) are never detected. A wrong count or branch
   operand leads along edges that pass every check, and a stretched WAITT is a
-  legal wait during which the timeout holds. The event wait bound covers
-  WAITE only. ``doc/verification.rst`` gives the table.
+  legal wait, bounded by the 24-bit timer, during which the timeout holds.
+  The event wait bound covers WAITE only. ``doc/verification.rst`` gives the
+  table.
 * A jump within one entry class passes every check, as the microcode
   document says, and the tags do not change it because it reaches no
   block-ending word of another block. The same holds for a call whose target

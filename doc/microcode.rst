@@ -502,7 +502,7 @@ on toward ``ERR_LIMIT``.
 Budgets
 -------
 
-The ROM holds 1,982 of 2,048 words in 292 blocks. The longest block is
+The ROM holds 1,997 of 2,048 words in 294 blocks. The longest block is
 ``wl_apply0`` at 54 cycles (body and header), below the reset value of
 ``CFC_TIMEOUT``. No block has more than 3 write-buffer writes. ``make
 ucode`` prints the word count, the longest block and the protected range.

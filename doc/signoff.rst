@@ -121,40 +121,37 @@ utilisation counts standard cells and macros against the core area.
 =================================================  ========================  ===================
 Figure                                             Measured                  Measured by
 =================================================  ========================  ===================
-Cells, area after synthesis                        78,336 cells,             ``make synth``
-                                                   13,132.3 µm² with five
+Cells, area after synthesis                        79,934 cells,             ``make synth``
+                                                   13,304.8 µm² with five
                                                    macros
-Setup, slow corner, ideal clock                    +141.9                    ``make synth``
+Setup, slow corner, ideal clock                    +137.5                    ``make synth``
 Hold, fast corner, ideal clock, no wires           +14.9                     ``make synth``
-Setup, slow corner (WC), routed                    +105.8                    ``make pnr``
-Hold, slow corner (WC), routed                     +60.3                     ``make pnr``
-Setup, fast corner (BC), routed                    +313.1                    ``make pnr``
-Hold, fast corner (BC), routed                     +18.1                     ``make pnr``
-Recovery and removal, WC                           +1,839.0 and +127.2       ``make pnr``
-Recovery and removal, BC                           +2,150.6 and +54.9        ``make pnr``
-``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +384.4                    ``make pnr``
-``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +237.4                    ``make pnr``
+Setup, slow corner (WC), routed                    +202.6                    ``make pnr``
+Hold, slow corner (WC), routed                     +67.2                     ``make pnr``
+Setup, fast corner (BC), routed                    +356.3                    ``make pnr``
+Hold, fast corner (BC), routed                     +25.3                     ``make pnr``
+Recovery and removal, WC                           +1,500.8 and +124.4       ``make pnr``
+Recovery and removal, BC                           +2,031.6 and +55.5        ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +390.4                    ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +239.6                    ``make pnr``
 Design-rule violations (router, final check)       0 and 0                   ``make pnr``
 Unrouted nets, wiring faults, antenna              0                         ``make pnr``
 Utilisation                                        48.1%                     ``make pnr``
-Cells and area after layout                        90,929 standard cells     ``make pnr``
-                                                   (12,267.5 µm²),
+Cells and area after layout                        92,859 standard cells     ``make pnr``
+                                                   (12,467.6 µm²),
                                                    1,755.6 µm² of macros,
-                                                   die 30,646.4 µm²
+                                                   die 31,038.7 µm²
 Synthesized netlist against RTL                    equivalent                ``make equiv``
 Routed netlist against RTL                         equivalent                ``make equiv``
 Gate-level tests passed from X, with every         4 of 4                    ``make gls``
 control output known after reset
 Gate-level tests passed on the routed netlist      4 of 4                    ``make gls`` with
                                                                              ``GLS_NETLIST``
-Wall time                                          18 s                      ``make synth``
-Wall time, with synthesis                          3 min 24 s                ``make pnr``
-Wall time, of both proofs                          2 min 6 s                 ``make equiv``
-Wall time, with synthesis                          1 min 8 s                 ``make gls``
 =================================================  ========================  ===================
 
-The wall times were taken on a shared machine, with four cores for the layout
-and three threads for the equivalence checker, and vary with its load.
+On a shared machine with four cores for the layout, ``make pnr`` took about
+four minutes with synthesis, each proof of ``make equiv`` about a minute and
+``make gls`` one to two minutes.
 
 Notes
 -----

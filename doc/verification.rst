@@ -52,21 +52,21 @@ File                      Selector  Reason
 ========================  ========  ===========================================
 
 ``COVERAGE_JOBS`` (the machine's core count by default) sets how many
-compiles and runs go at a time. Measured with ``make coverage
-COVERAGE_JOBS=4`` from a clean build folder (156 tests, 23 builds and the
-census), which took 8 minutes 19 seconds of wall time on four cores. The
-builds ended after 6.5 minutes, and ``fault_campaign``, at 3.5 minutes the
-longest run, took most of the rest.
+compiles and runs go at a time. Measured with ``make coverage`` on eight cores
+from a clean build folder, with every test of both lists: about 19 minutes of
+wall time, while the layout ran on four of the cores. The three
+``fault_campaign`` seeds are the longest runs (about 11 minutes each under
+coverage), and the drift tests follow at about 3 minutes each.
 
 ===================  ===================  ==================
 Scope                Lines                Branches
 ===================  ===================  ==================
-RTL total            1602 / 1635 (98.0%)  754 / 766 (98.4%)
+RTL total            1633 / 1668 (97.9%)  764 / 776 (98.5%)
 ===================  ===================  ==================
 
-All 61 cover points were hit: the 59 cover properties of the RTL and the two
+All 69 cover points were hit: the cover properties of the RTL and the two
 of the top-level checkers (``MstrWindowCover``, ``UpdWindowCover``). Of the
-seven missed in the run before, ``GrantAtBound`` of ``cpt_dce_win`` comes
+seven missed in an earlier run, ``GrantAtBound`` of ``cpt_dce_win`` comes
 from ``dce_unit`` and the ``top_wl_grant_last_cycle`` lines, ``Expired`` from
 ``dce_unit`` and the grant-withholding and ``irq_causes`` tests,
 ``RequestWaitsForRelease`` from the ``top_meet_track_during_job`` lines and
@@ -76,8 +76,8 @@ from ``dce_unit`` and the ``top_wl_grant_last_cycle`` lines, ``Expired`` from
 pattern and edge unit test, which fills the queue to its 32 entries and then
 issues a read in the cycle the only queued one is captured. ``MoveDown_C`` of
 the tracking engine comes from the same test, whose per-bit tracking run now
-moves the read eyes down. The two known failures (``top_wl_lane_words`` and
-``top_swap_back_to_back_track``) are left out of the merge.
+moves the read eyes down. No test of the lists is a known failure, so every
+run is merged.
 
 The census covers the default build (``PatchEnable`` = 1, ``EccEnable`` = 1)
 only, so generate branches of the other builds count only where a test builds
@@ -405,26 +405,31 @@ the bound, every check of recovery, fallback and retry holds, and a patched
 run fell back at least once. The clean runs take 10 to 20 seconds in the
 simulator and each seed one to one and a half minutes.
 
-Measured with ``make top`` (the three campaign tests summed, ROM identifier
-0xF38C18D3, with the block-end tags and the event wait bound in the checker):
+Measured with ``make test`` (the three campaign tests summed, ROM identifier
+0xDF69859C, with the block-end tags and the event wait bound in the checker):
 
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
 Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Worst in
                                                                               bound
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
-PC                  1,296     435    1,140    1,136     0     4       99.6%   52
-Call stack          1,224     408    1,224    1,224     0     0       100%    2
-ROM word            1,296     442    691      691       0     0       100%    1
-PC in overlay       432       133    342      342       0     0       100%    14
-Overlay word        432       110    223      223       0     0       100%    1
+PC                  1,296     401    1,142    1,139     0     3       99.7%   53
+Call stack          1,224     405    1,224    1,224     0     0       100%    2
+ROM word            1,296     427    682      682       0     0       100%    1
+PC in overlay       432       123    344      344       0     0       100%    14
+Overlay word        432       106    229      229       0     0       100%    1
 CAM redirect        432       0      83       74        0     9       89.2%   2
-CAM no hit          432       0      370      368       0     2       99.5%   2
-Target population   5,544     1,528  4,073    4,058     0     15      99.6%   52
+CAM no hit          432       0      366      363       1     2       99.2%   2
+Target population   5,544     1,462  4,070    4,055     1     14      99.6%   53
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
 
 "Held" counts upsets injected in a cycle in which the sequencer was waiting or
-stalled. Latencies are in cycles. Seeds 1, 2 and 3 gave 99.7%, 99.6% and
-99.6%. The classes raised were, for the PC, ENTER_EXIT 580, ILLEGAL 261,
+stalled. Latencies are in cycles. Seeds 1, 2 and 3 gave 99.6%, 99.7% and
+99.6%. The escapes are nine dropped redirects (a flipped hit bit of a taken
+redirect, after which the replaced ROM block runs on a legal path), and five
+landings on the entry of a block that passes its check (three PC upsets and
+two false CAM hits), one of which was caught 2,637 cycles late. The class
+counts that follow were taken on the ROM 0xF38C18D3 and were not counted
+again. The classes raised were, for the PC, ENTER_EXIT 580, ILLEGAL 261,
 BLOCK_LEN 229 and SIGNATURE 66; for the call stack, ENTER_EXIT 785, ILLEGAL
 261 and SIGNATURE 178; for the PC in the overlay, ILLEGAL 148, ENTER_EXIT 131,
 BLOCK_LEN 46 and SIGNATURE 17; for a taken redirect, BLOCK_LEN 53,
@@ -435,18 +440,19 @@ offset or source signature of a mid-block redirect does this, because the
 checker compares both at the redirect.
 
 Every detection entered the recovery vector. Of the patched runs with an
-error, 2,351 fell back to the ROM, and 2,328 of them retried their job, which
-finished there with the clean run's status. The other 108 kept the patch,
-because the error came before the first overlay fetch or after the job's end,
-and 63 of them finished a retry. In 68 runs (23 of them among the fallbacks)
-no job code was committed at the error, and in 33 of these the command was
-lost. These runs came before the recovery routine answered such a command as
-failed job 0 (R17 of the design review). No run committed a record of another
-job.
+error in the final run, 2,364 fell back to the ROM, and 2,342 of them retried
+their job, which finished there with the clean run's status. The other 106
+kept the patch, because the error came before the first overlay fetch or
+after the job's end, and 59 of them finished a retry. In 69 runs no job code
+was committed at the error. In 51 of these the recovery routine answered the
+command as failed job 0 (R17 of the design review), and in the others the
+run's status was that of the clean run. No command was left without a status
+and no run committed a record of another job. The bench fails a run of a ROM
+job that leaves a taken command with no status.
 
-The escapes were measured once with the checker and assembler of the branch
-before the block-end tags and the event wait bound, and once with them, with
-the same testbench and the same upsets:
+The escapes were measured once with the checker and assembler before the
+block-end tags and the event wait bound, and once with them, with the same
+testbench and the same upsets (ROM 0xF38C18D3):
 
 =========================================  ===============  ==============
 Escape class                               Missed / late    Missed / late
@@ -490,20 +496,21 @@ the same runs.
 ==================  ========  =====  =======  ========  ====  ======  ======  =======================================
 Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Escape class
 ==================  ========  =====  =======  ========  ====  ======  ======  =======================================
-Signature register  1,296     427    1,094    1,094     0     0       100%    None (worst latency 414 from the upset)
-Loop counters       1,296     483    108      0         0     108     0%      Entry of a block that passes (108)
-Registers           1,296     434    41       0         0     41      0%      Entry of a block that passes (41)
-Wait timer          420       209    46       0         0     46      0%      Stall or hang, no wrong word (46)
+Signature register  1,296     442    1,104    1,104     0     0       100%    None (worst latency 414 from the upset)
+Loop counters       1,296     433    98       0         0     98      0%      Entry of a block that passes (98)
+Registers           1,296     422    47       0         0     47      0%      Entry of a block that passes (47)
+Wait timer          420       209    55       0         0     55      0%      Stall, no wrong word (55)
 ==================  ========  =====  =======  ========  ====  ======  ======  =======================================
 
 A flipped loop count or register sends the program down a path that it could
 take with other data, through edges that pass every check, so signatures
 cannot see it. A flipped bit of the WAITT timer stretches the wait to as much
 as 2\ :sup:`24` cycles. The wait is legal, the timeout holds while waiting,
-and the event wait bound does not apply to WAITT. Of the other upsets of the
-signature register, 191 were overwritten before use and 11 were never checked
-before the end. With the tags, 287 of its detections are BLOCK_LEN at the
-next tagged block end and the rest SIGNATURE.
+and the event wait bound does not apply to WAITT. In the run on the ROM
+0xF38C18D3, 191 of the other upsets of the signature register were
+overwritten before use and 11 were never checked before the end, and with the
+tags 287 of its detections were BLOCK_LEN at the next tagged block end and the
+rest SIGNATURE.
 
 Limits of the campaign
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -724,7 +731,9 @@ Test                        Stimulus and check
 ``track_tick_error``        A capture with no command outstanding, 0 to 48 cycles ahead of the
                             tracking request, one offset per interval. Classed by ERR_LAST's
                             PC: at the idle wait job 0 fails, in the pass there is no status
-                            and no window afterwards. A known issue.
+                            and no window afterwards. The first word of the pass counts with
+                            the idle loop, because an error in the cycle of the pass's entry
+                            checkpoint wins over it.
 ==========================  ===================================================================
 
 The microcode cannot place a write in the very cycle of the WREL, so
@@ -808,9 +817,8 @@ Test                          Not run in                   Reason
 ``wl_refresh_owed``           ``_bare``                    depend on the build.
 ``dfi_violation`` with        ``_nopatch``, ``_noecc``,    The halt path does not depend on the build.
 ``+VIOLATE_HALT``             ``_bare``
-``reset_in_track``            ``_nopatch``, ``_noecc``,    A known issue in the default build. The
-                              ``_bare``                    ``reset_each`` lines of every build reset the
-                                                           block inside a tracking window.
+``reset_in_track``            ``_nopatch``, ``_noecc``,    The ``reset_each`` lines of every build reset
+                              ``_bare``                    the block inside a tracking window.
 ============================  ===========================  ==================================================
 
 In the builds without the ECC lane, the reference model checks after every
@@ -819,4 +827,7 @@ keep their values. ``apb_map`` runs in
 all four builds and checks that the registers of the missing lane and the
 patch window behave as the Register map section says.
 
-FINAL_RUN_PARAGRAPH
+The 199 tests of both lists (the assembler's tests run before them) were run
+with ``make test`` on the microcode of ``make ucode``, the RTL from its random
+two-state start and the ``_x`` lines from unknown values: all 199 passed, and
+no line is a known failure.
