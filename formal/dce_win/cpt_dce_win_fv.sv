@@ -96,8 +96,9 @@ module cpt_dce_win_fv
       hold_due_q <= 1'b0;
       request_q <= 1'b0;
     end else begin
-      request_q <= win_req_i.valid && (win_idle || (granted && !u_dut.next_valid_q && !err_i &&
-                                                    release_pending_i));
+      // A request that arrives with an error is dropped with it
+      request_q <= win_req_i.valid && !err_i && (win_idle || (granted && !u_dut.next_valid_q &&
+                                                              release_pending_i));
       phymstr_req_q <= phymstr_req;
       phymstr_ack_q <= dfi_phymstr_ack_i;
       phyupd_req_q <= phyupd_req;
@@ -146,8 +147,8 @@ module cpt_dce_win_fv
   logic [BoundW-1:0]     bound_q;
   logic                  accept;
 
-  assign accept = win_req_i.valid && win_req_i.bound != '0 &&
-                  (win_idle || (granted && !u_dut.next_valid_q && !err_i && release_pending_i));
+  assign accept = win_req_i.valid && win_req_i.bound != '0 && !err_i &&
+                  (win_idle || (granted && !u_dut.next_valid_q && release_pending_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
