@@ -305,4 +305,4 @@ listed in the known issues.
        committed as the pass begins.
      - ``top_track_tick_error``, ``top_track_tick_error_seed2`` (a stray
        capture at every offset from 4 to 48 cycles ahead of the tracking
-       request)
+       request); the ``dce_win`` proof of ``make formal``

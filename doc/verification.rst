@@ -157,8 +157,9 @@ Harness         Property                                                        
                 an ack only on a request and holds it while the request is up). A     ``ReqRisesOnlyAfterAckLow``,
                 request rises only with both acks low and is held until its ack or    ``ReqHeldUntilAckOrBound``,
                 the bound. ``win_done`` follows a request within bound + 1 cycles.    ``PendingBoundLive``,
-                                                                                      ``BoundCountsDown``,
-                                                                                      ``ExpireDone``
+                A request that arrives in the cycle of an error is dropped.           ``BoundCountsDown``,
+                                                                                      ``ExpireDone``,
+                                                                                      ``ErrorStartsNoRequest``
 ``dce_rel``     The PHY-side command port carries the controller's commands while     ``MuxFollowsOwnership``,
                 the block does not own the bus and only the engine's while it does,   ``MuxEngineWhenOwned``,
                 and no engine command, pulse or descriptor leaves without             ``EngineOnlyOwned``,
