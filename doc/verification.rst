@@ -52,9 +52,10 @@ File                      Selector  Reason
 ========================  ========  ===========================================
 
 ``COVERAGE_JOBS`` (the machine's core count by default) sets how many
-compiles and runs go at a time. Measured with ``make coverage`` on eight cores
-from a clean build folder, with every test of both lists: about 19 minutes of
-wall time, while the layout ran on four of the cores. The three
+compiles and runs go at a time. Measured with ``make coverage`` within
+``.ci/run`` on eight cores from a clean clone, with every test of both lists:
+1,168 seconds of builds and runs, out of 26.4 minutes for the whole of
+``.ci/run``. The three
 ``fault_campaign`` seeds are the longest runs (about 11 minutes each under
 coverage), and the drift tests follow at about 3 minutes each.
 
