@@ -2,6 +2,7 @@
 """Run simulation tests from a test list and print a pass/fail summary."""
 
 import argparse
+import concurrent.futures
 import os
 import shlex
 import subprocess
@@ -48,7 +49,8 @@ def rtl_modules(flist):
             modules += rtl_modules(words[1].replace("${CPT_ROOT}", str(ROOT)))
             continue
         path = Path(words[0].replace("${CPT_ROOT}", str(ROOT)))
-        if path.suffix == ".sv" and path.parent == ROOT / "rtl" and not path.stem.endswith("_pkg"):
+        if path.suffix == ".sv" and path.parent in (ROOT / "rtl", ROOT / "rtl" / "mcs") \
+                and not path.stem.endswith("_pkg"):
             modules.append(path.stem)
     return modules
 
@@ -89,6 +91,7 @@ def main():
     parser.add_argument("--only", default="")
     parser.add_argument("--out", default=str(ROOT / "build" / "test"))
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 1)
     args = parser.parse_args()
 
     template = os.environ.get("SIM_TEMPLATE")
@@ -105,9 +108,7 @@ def main():
         if not tests:
             sys.exit(f"no test named {args.only}")
 
-    counts = {"passed": 0, "failed": 0, "known": 0}
-    failures = []
-    for test in tests:
+    def run(test):
         rundir = Path(args.out) / test["name"]
         rundir.mkdir(parents=True, exist_ok=True)
         start_options = "" if test["x_start"] else random_start(test, start_format, part_format)
@@ -121,19 +122,26 @@ def main():
         except subprocess.TimeoutExpired as expired:
             code, text = -1, (expired.stdout or b"").decode(errors="replace") + "\nwall-clock time-out\n"
         (rundir / "run.log").write_text(f"$ {cmd}\n{text}")
-        ok = passed(code, text)
-        seconds = time.time() - start
-        if ok:
-            state = "PASS"
-            counts["passed"] += 1
-        elif test["known"]:
-            state = "KNOWN-FAIL"
-            counts["known"] += 1
-        else:
-            state = "FAIL"
-            counts["failed"] += 1
-            failures.append(test["name"])
-        print(f"{state:10s} {test['name']:32s} {seconds:7.1f} s  {rundir / 'run.log'}", flush=True)
+        return passed(code, text), time.time() - start, rundir / "run.log"
+
+    counts = {"passed": 0, "failed": 0, "known": 0}
+    failures = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {pool.submit(run, test): test for test in tests}
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            ok, seconds, log = future.result()
+            if ok:
+                state = "PASS"
+                counts["passed"] += 1
+            elif test["known"]:
+                state = "KNOWN-FAIL"
+                counts["known"] += 1
+            else:
+                state = "FAIL"
+                counts["failed"] += 1
+                failures.append(test["name"])
+            print(f"{state:10s} {test['name']:32s} {seconds:7.1f} s  {log}", flush=True)
 
     print(f"tests: {counts['passed']} passed, {counts['failed']} failed, "
           f"{counts['known']} known failures listed in doc/known_issues.rst")
