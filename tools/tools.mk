@@ -43,6 +43,7 @@ PNR_FLOW_VARS ?= OPENROAD_EXE=$(PNR_EXE)
 # Equivalence: the script writes the reference and the job file and runs the
 # checker; it ends 0 only on a proof
 EQUIV_RUN ?= tools/equiv.sh
+EQUIV_DIFF_RUN ?= tools/equiv_diff.sh
 
 # Gate-level runs: the netlist with the kit's cell models, from X and untimed
 GLS_SIM_TEMPLATE ?= poppy sim -f {flist} --top {top} --seed {seed} -nospecify {params} {plusargs}
