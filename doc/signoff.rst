@@ -10,7 +10,7 @@ macros. We then time the routed design at both corners, prove both netlists
 equal to the RTL and run the synthesized netlist in the simulator from X.
 ``tools/README.rst`` names the tool behind each step.
 
-The design is about 78,000 cells after synthesis, and the first full-size run
+The design is 79,934 cells after synthesis (``make synth``), and the first full-size run
 closed, so no reduced-size or per-unit layout was needed.
 
 Targets
@@ -28,6 +28,8 @@ Target           What it runs
                  ``syn/pnr_report.py`` on the reports
 ``make equiv``   The synthesized and the routed netlist against the RTL, each
                  as one flat proof (run ``make pnr`` first)
+``make           A copy of the synthesized netlist with one gate changed
+equiv-diff``     against the RTL, which must be found different
 ``make gls``     ``make synth``, then the tests of ``dv/gls/testlist`` on the
                  synthesized netlist with the testbench of ``dv/tb``
 ===============  =============================================================
@@ -143,6 +145,10 @@ Cells and area after layout                        92,859 standard cells     ``m
                                                    die 31,038.7 µm²
 Synthesized netlist against RTL                    equivalent                ``make equiv``
 Routed netlist against RTL                         equivalent                ``make equiv``
+Netlist with one gate changed against RTL           not equivalent,           ``make equiv-diff``
+                                                   difference at
+                                                   ``prdata_o[3]``, changed
+                                                   cell named, 557 s
 Gate-level tests passed from X, with every         4 of 4                    ``make gls``
 control output known after reset
 Gate-level tests passed on the routed netlist      4 of 4                    ``make gls`` with
