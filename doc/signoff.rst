@@ -18,21 +18,21 @@ Targets
 
 None of these targets is part of the per-landing CI.
 
-===============  =============================================================
-Target           What it runs
-===============  =============================================================
-``make synth``   Synthesis at the slow corner and timing of the netlist (setup
-                 on an ideal clock, hold at the fast corner without wires)
-``make pnr``     ``make synth``, then the flow up to the final GDS, then
-                 ``syn/route_check.tcl`` on the routed database and
-                 ``syn/pnr_report.py`` on the reports
-``make equiv``   The synthesized and the routed netlist against the RTL, each
-                 as one flat proof (run ``make pnr`` first)
-``make           A copy of the synthesized netlist with one gate changed
-equiv-diff``     against the RTL, which must be found different
-``make gls``     ``make synth``, then the tests of ``dv/gls/testlist`` on the
-                 synthesized netlist with the testbench of ``dv/tb``
-===============  =============================================================
+===================  =============================================================
+Target               What it runs
+===================  =============================================================
+``make synth``       Synthesis at the slow corner and timing of the netlist (setup
+                     on an ideal clock, hold at the fast corner without wires)
+``make pnr``         ``make synth``, then the flow up to the final GDS, then
+                     ``syn/route_check.tcl`` on the routed database and
+                     ``syn/pnr_report.py`` on the reports
+``make equiv``       The synthesized and the routed netlist against the RTL, each
+                     as one flat proof (run ``make pnr`` first)
+``make equiv-diff``  A copy of the synthesized netlist with one gate changed
+                     against the RTL, which must be found different
+``make gls``         ``make synth``, then the tests of ``dv/gls/testlist`` on the
+                     synthesized netlist with the testbench of ``dv/tb``
+===================  =============================================================
 
 Layout
 ------
@@ -145,10 +145,10 @@ Cells and area after layout                        92,859 standard cells     ``m
                                                    die 31,038.7 µm²
 Synthesized netlist against RTL                    equivalent                ``make equiv``
 Routed netlist against RTL                         equivalent                ``make equiv``
-Netlist with one gate changed against RTL           not equivalent,           ``make equiv-diff``
-                                                   difference at
-                                                   ``prdata_o[3]``, changed
-                                                   cell named, 557 s
+Netlist with one gate changed against RTL          not equivalent, a         ``make equiv-diff``
+                                                   witness of one frame
+                                                   at ``prdata_o[3]``, the
+                                                   changed cell named, 557 s
 Gate-level tests passed from X, with every         4 of 4                    ``make gls``
 control output known after reset
 Gate-level tests passed on the routed netlist      4 of 4                    ``make gls`` with
