@@ -148,7 +148,8 @@ Routed netlist against RTL                         equivalent                ``m
 Netlist with one gate changed against RTL          not equivalent, a         ``make equiv-diff``
                                                    witness of one frame
                                                    at ``prdata_o[3]``, the
-                                                   changed cell named, 557 s
+                                                   changed cell named,
+                                                   557 s
 Gate-level tests passed from X, with every         4 of 4                    ``make gls``
 control output known after reset
 Gate-level tests passed on the routed netlist      4 of 4                    ``make gls`` with
