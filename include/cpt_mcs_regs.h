@@ -1,0 +1,260 @@
+/* DDR4 controller scheduler (cpt_mcs) register map: byte offsets from the block's APB base */
+#ifndef CPT_MCS_REGS_H
+#define CPT_MCS_REGS_H
+
+/*
+ * Field masks are in place: mask a register value, then shift it right by the
+ * field's _SHIFT. Every access is a whole 32-bit word. Unused bits read as 0.
+ */
+
+/* Offsets */
+#define CPT_MCS_REG_ID                0x000u
+#define CPT_MCS_REG_CTRL              0x004u
+#define CPT_MCS_REG_STATUS            0x008u
+#define CPT_MCS_REG_IRQ_STATUS        0x00Cu
+#define CPT_MCS_REG_IRQ_ENABLE        0x010u
+#define CPT_MCS_REG_TIM0              0x020u
+#define CPT_MCS_REG_TIM1              0x024u
+#define CPT_MCS_REG_TIM2              0x028u
+#define CPT_MCS_REG_TIM3              0x02Cu
+#define CPT_MCS_REG_TIM4              0x030u
+#define CPT_MCS_REG_PHASE             0x034u
+#define CPT_MCS_REG_DFI_TIMING        0x038u
+#define CPT_MCS_REG_RD_TIMEOUT        0x03Cu
+#define CPT_MCS_REG_POLICY            0x040u
+#define CPT_MCS_REG_AGE_LIMIT         0x044u
+#define CPT_MCS_REG_REF_CTRL          0x048u
+#define CPT_MCS_REG_ZQ_INTERVAL       0x04Cu
+#define CPT_MCS_REG_WIN_LIMIT         0x050u
+#define CPT_MCS_REG_SCRUB_INTERVAL    0x054u
+#define CPT_MCS_REG_SCRUB_START       0x058u
+#define CPT_MCS_REG_SCRUB_END         0x05Cu
+#define CPT_MCS_REG_ECC_INJ           0x060u
+#define CPT_MCS_REG_ECC_INJ_DATA      0x064u
+#define CPT_MCS_REG_ECC_INJ_CHECK     0x068u
+#define CPT_MCS_REG_ECC_CLEAR         0x06Cu
+#define CPT_MCS_REG_CE_COUNT          0x070u
+#define CPT_MCS_REG_UE_COUNT          0x074u
+#define CPT_MCS_REG_CE_FIRST_ADDR     0x080u
+#define CPT_MCS_REG_CE_FIRST_INFO     0x084u
+#define CPT_MCS_REG_CE_LAST_ADDR      0x088u
+#define CPT_MCS_REG_CE_LAST_INFO      0x08Cu
+#define CPT_MCS_REG_UE_FIRST_ADDR     0x090u
+#define CPT_MCS_REG_UE_FIRST_INFO     0x094u
+#define CPT_MCS_REG_UE_LAST_ADDR      0x098u
+#define CPT_MCS_REG_UE_LAST_INFO      0x09Cu
+#define CPT_MCS_REG_CMDQ_ARG          0x0A0u
+#define CPT_MCS_REG_CMDQ_PUSH         0x0A4u
+#define CPT_MCS_REG_CMDQ_STATUS       0x0A8u
+#define CPT_MCS_REG_PERF_CLEAR        0x100u
+#define CPT_MCS_REG_READS             0x104u
+#define CPT_MCS_REG_WRITES            0x108u
+#define CPT_MCS_REG_FORWARDS          0x10Cu
+#define CPT_MCS_REG_ROW_HITS          0x110u
+#define CPT_MCS_REG_ROW_MISSES        0x114u
+#define CPT_MCS_REG_ROW_CONFLICTS     0x118u
+#define CPT_MCS_REG_REF_COUNT         0x11Cu
+#define CPT_MCS_REG_REF_TICKS         0x120u
+#define CPT_MCS_REG_WINDOWS           0x124u
+#define CPT_MCS_REG_MAX_RD_LATENCY    0x128u
+#define CPT_MCS_REG_DECODE_ERRORS     0x12Cu
+#define CPT_MCS_REG_REF_LATE_COUNT    0x130u
+#define CPT_MCS_REG_RD_TIMEOUTS       0x134u
+#define CPT_MCS_REG_SCRUBS            0x138u
+#define CPT_MCS_REG_POISONED          0x13Cu
+
+/* ID */
+#define CPT_MCS_ID_VALUE              0x4D435331u
+
+/* CTRL */
+#define CPT_MCS_CTRL_INIT_DONE        0x00000001u
+#define CPT_MCS_CTRL_REF_EN           0x00000002u
+#define CPT_MCS_CTRL_ZQ_EN            0x00000004u
+#define CPT_MCS_CTRL_SCRUB_EN         0x00000008u
+#define CPT_MCS_CTRL_SCRUB_ON_CE      0x00000010u
+#define CPT_MCS_CTRL_PAGE_CLOSED      0x00000020u
+#define CPT_MCS_CTRL_MAP_STREAM       0x00000040u
+#define CPT_MCS_CTRL_MAP_HASH         0x00000080u
+#define CPT_MCS_CTRL_ROWS_128K        0x00000100u
+
+/* STATUS (the refresh credit is two's complement, 5 bits) */
+#define CPT_MCS_STATUS_IDLE           0x00000001u
+#define CPT_MCS_STATUS_PHYMSTR_ACK    0x00000002u
+#define CPT_MCS_STATUS_PHYUPD_ACK     0x00000004u
+#define CPT_MCS_STATUS_CMDQ_BUSY      0x00000008u
+#define CPT_MCS_STATUS_RESYNC         0x00000010u
+#define CPT_MCS_STATUS_DIR_WRITE      0x00000020u
+#define CPT_MCS_STATUS_HOLD           0x00000040u
+#define CPT_MCS_STATUS_RD_ENTRIES_SHIFT 8
+#define CPT_MCS_STATUS_RD_ENTRIES_MASK  0x00001F00u
+#define CPT_MCS_STATUS_WR_ENTRIES_SHIFT 16
+#define CPT_MCS_STATUS_WR_ENTRIES_MASK  0x001F0000u
+#define CPT_MCS_STATUS_REF_CREDIT_SHIFT 24
+#define CPT_MCS_STATUS_REF_CREDIT_MASK  0x1F000000u
+
+/* Interrupt causes (IRQ_STATUS is write-1-to-clear, IRQ_ENABLE) */
+#define CPT_MCS_IRQ_DECODE_ERR        0x00000001u
+#define CPT_MCS_IRQ_ECC_CE            0x00000002u
+#define CPT_MCS_IRQ_ECC_UE            0x00000004u
+#define CPT_MCS_IRQ_POISON            0x00000008u
+#define CPT_MCS_IRQ_RD_TIMEOUT        0x00000010u
+#define CPT_MCS_IRQ_RD_SPURIOUS       0x00000020u
+#define CPT_MCS_IRQ_REFRESH_LATE      0x00000040u
+#define CPT_MCS_IRQ_WIN_LIMIT         0x00000080u
+#define CPT_MCS_IRQ_CMDQ_DONE         0x00000100u
+#define CPT_MCS_IRQ_CMDQ_ERR          0x00000200u
+#define CPT_MCS_IRQ_SCRUB_PASS        0x00000400u
+#define CPT_MCS_IRQ_ALL               0x000007FFu
+
+/* TIM0 */
+#define CPT_MCS_TIM0_T_RCD_SHIFT      0
+#define CPT_MCS_TIM0_T_RCD_MASK       0x0000003Fu
+#define CPT_MCS_TIM0_T_RP_SHIFT       8
+#define CPT_MCS_TIM0_T_RP_MASK        0x00003F00u
+#define CPT_MCS_TIM0_T_RAS_SHIFT      16
+#define CPT_MCS_TIM0_T_RAS_MASK       0x007F0000u
+#define CPT_MCS_TIM0_T_RC_SHIFT       24
+#define CPT_MCS_TIM0_T_RC_MASK        0x7F000000u
+
+/* TIM1 */
+#define CPT_MCS_TIM1_T_RRD_S_SHIFT    0
+#define CPT_MCS_TIM1_T_RRD_S_MASK     0x0000000Fu
+#define CPT_MCS_TIM1_T_RRD_L_SHIFT    4
+#define CPT_MCS_TIM1_T_RRD_L_MASK     0x000000F0u
+#define CPT_MCS_TIM1_T_FAW_SHIFT      8
+#define CPT_MCS_TIM1_T_FAW_MASK       0x00003F00u
+#define CPT_MCS_TIM1_T_CCD_S_SHIFT    16
+#define CPT_MCS_TIM1_T_CCD_S_MASK     0x00070000u
+#define CPT_MCS_TIM1_T_CCD_L_SHIFT    20
+#define CPT_MCS_TIM1_T_CCD_L_MASK     0x00700000u
+#define CPT_MCS_TIM1_T_RTP_SHIFT      24
+#define CPT_MCS_TIM1_T_RTP_MASK       0x0F000000u
+
+/* TIM2 */
+#define CPT_MCS_TIM2_T_WR_SHIFT       0
+#define CPT_MCS_TIM2_T_WR_MASK        0x0000003Fu
+#define CPT_MCS_TIM2_T_WTR_S_SHIFT    8
+#define CPT_MCS_TIM2_T_WTR_S_MASK     0x00001F00u
+#define CPT_MCS_TIM2_T_WTR_L_SHIFT    16
+#define CPT_MCS_TIM2_T_WTR_L_MASK     0x001F0000u
+#define CPT_MCS_TIM2_T_RTW_SHIFT      24
+#define CPT_MCS_TIM2_T_RTW_MASK       0x1F000000u
+
+/* TIM3 */
+#define CPT_MCS_TIM3_T_RFC_SHIFT      0
+#define CPT_MCS_TIM3_T_RFC_MASK       0x000003FFu
+#define CPT_MCS_TIM3_T_MRD_SHIFT      12
+#define CPT_MCS_TIM3_T_MRD_MASK       0x0000F000u
+#define CPT_MCS_TIM3_T_MOD_SHIFT      16
+#define CPT_MCS_TIM3_T_MOD_MASK       0x003F0000u
+#define CPT_MCS_TIM3_T_ZQCS_SHIFT     24
+#define CPT_MCS_TIM3_T_ZQCS_MASK      0x7F000000u
+
+/* TIM4 */
+#define CPT_MCS_TIM4_T_REFI_SHIFT     0
+#define CPT_MCS_TIM4_T_REFI_MASK      0x0000FFFFu
+#define CPT_MCS_TIM4_T_ZQCL_SHIFT     16
+#define CPT_MCS_TIM4_T_ZQCL_MASK      0x03FF0000u
+
+/* PHASE */
+#define CPT_MCS_PHASE_ROW_SHIFT       0
+#define CPT_MCS_PHASE_ROW_MASK        0x00000003u
+#define CPT_MCS_PHASE_RD_SHIFT        4
+#define CPT_MCS_PHASE_RD_MASK         0x00000030u
+#define CPT_MCS_PHASE_WR_SHIFT        8
+#define CPT_MCS_PHASE_WR_MASK         0x00000300u
+
+/* DFI_TIMING */
+#define CPT_MCS_DFI_TIMING_WR_DELAY_SHIFT   0
+#define CPT_MCS_DFI_TIMING_WR_DELAY_MASK    0x0000001Fu
+#define CPT_MCS_DFI_TIMING_RDEN_DELAY_SHIFT 8
+#define CPT_MCS_DFI_TIMING_RDEN_DELAY_MASK  0x00001F00u
+#define CPT_MCS_DFI_TIMING_RD_LATENCY_SHIFT 16
+#define CPT_MCS_DFI_TIMING_RD_LATENCY_MASK  0x003F0000u
+#define CPT_MCS_DFI_TIMING_RD_SLACK_SHIFT   24
+#define CPT_MCS_DFI_TIMING_RD_SLACK_MASK    0x07000000u
+
+/* RD_TIMEOUT */
+#define CPT_MCS_RD_TIMEOUT_MASK       0x000000FFu
+
+/* POLICY */
+#define CPT_MCS_POLICY_WR_HIGH_SHIFT  0
+#define CPT_MCS_POLICY_WR_HIGH_MASK   0x0000001Fu
+#define CPT_MCS_POLICY_WR_LOW_SHIFT   8
+#define CPT_MCS_POLICY_WR_LOW_MASK    0x00001F00u
+#define CPT_MCS_POLICY_PAGE_IDLE_SHIFT 16
+#define CPT_MCS_POLICY_PAGE_IDLE_MASK 0x00FF0000u
+
+/* AGE_LIMIT, REF_CTRL and the 24-bit intervals */
+#define CPT_MCS_AGE_LIMIT_MASK        0x0000FFFFu
+#define CPT_MCS_REF_CTRL_REF_URGENT_MASK 0x0000000Fu
+#define CPT_MCS_ZQ_INTERVAL_MASK      0x00FFFFFFu
+#define CPT_MCS_WIN_LIMIT_MASK        0x00FFFFFFu
+#define CPT_MCS_SCRUB_INTERVAL_MASK   0x00FFFFFFu
+
+/* Burst addresses: SCRUB_START, SCRUB_END and the ECC log's *_ADDR */
+#define CPT_MCS_BURST_ADDR_MASK       0x0FFFFFFFu
+
+/* ECC_INJ, ECC_INJ_DATA, ECC_INJ_CHECK */
+#define CPT_MCS_ECC_INJ_ENABLE        0x00000001u
+#define CPT_MCS_ECC_INJ_CONTINUOUS    0x00000002u
+#define CPT_MCS_ECC_INJ_BEAT_SHIFT    4
+#define CPT_MCS_ECC_INJ_BEAT_MASK     0x00000070u
+#define CPT_MCS_ECC_INJ_DATA_MASK     0xFFFFFFFFu
+#define CPT_MCS_ECC_INJ_CHECK_MASK    0x000000FFu
+
+/* ECC log records: CE_FIRST_INFO, CE_LAST_INFO, UE_FIRST_INFO, UE_LAST_INFO */
+#define CPT_MCS_ECC_INFO_VALID        0x80000000u
+#define CPT_MCS_ECC_INFO_BEAT_SHIFT   8
+#define CPT_MCS_ECC_INFO_BEAT_MASK    0x00000700u
+#define CPT_MCS_ECC_INFO_SYNDROME_SHIFT 0
+#define CPT_MCS_ECC_INFO_SYNDROME_MASK  0x000000FFu
+
+/* Firmware DRAM command queue: write CMDQ_ARG, then CMDQ_PUSH */
+#define CPT_MCS_CMDQ_ARG_MASK         0x00FFFFFFu
+#define CPT_MCS_CMDQ_PUSH_OP_SHIFT    0
+#define CPT_MCS_CMDQ_PUSH_OP_MASK     0x0000000Fu
+#define CPT_MCS_CMDQ_PUSH_MR_SHIFT    4
+#define CPT_MCS_CMDQ_PUSH_MR_MASK     0x00000070u
+#define CPT_MCS_CMDQ_STATUS_COUNT_SHIFT 0
+#define CPT_MCS_CMDQ_STATUS_COUNT_MASK  0x0000000Fu
+#define CPT_MCS_CMDQ_STATUS_BUSY      0x00000010u
+#define CPT_MCS_CMDQ_STATUS_CKE       0x00000020u
+#define CPT_MCS_CMDQ_STATUS_RESET_N   0x00000040u
+#define CPT_MCS_CMDQ_DEPTH            8u
+
+/* Firmware queue operations (CMDQ_PUSH.OP) */
+#define CPT_MCS_OP_NOP                0u
+#define CPT_MCS_OP_MRS                1u
+#define CPT_MCS_OP_ZQCL               2u
+#define CPT_MCS_OP_PREA               3u
+#define CPT_MCS_OP_REF                4u
+#define CPT_MCS_OP_WAIT               5u
+#define CPT_MCS_OP_RESET_N            6u
+#define CPT_MCS_OP_CKE                7u
+
+/* Reset values of the read-write registers */
+#define CPT_MCS_CTRL_RESET            0x00000106u
+#define CPT_MCS_IRQ_ENABLE_RESET      0x00000000u
+#define CPT_MCS_TIM0_RESET            0x130D0606u
+#define CPT_MCS_TIM1_RESET            0x04210921u
+#define CPT_MCS_TIM2_RESET            0x0408060Bu
+#define CPT_MCS_TIM3_RESET            0x2007208Cu
+#define CPT_MCS_TIM4_RESET            0x00800C30u
+#define CPT_MCS_PHASE_RESET           0x00000021u
+#define CPT_MCS_DFI_TIMING_RESET      0x00100E04u
+#define CPT_MCS_RD_TIMEOUT_RESET      0x00000040u
+#define CPT_MCS_POLICY_RESET          0x0040040Cu
+#define CPT_MCS_AGE_LIMIT_RESET       0x00000100u
+#define CPT_MCS_REF_CTRL_RESET        0x00000004u
+#define CPT_MCS_ZQ_INTERVAL_RESET     0x00061A80u
+#define CPT_MCS_WIN_LIMIT_RESET       0x00040000u
+#define CPT_MCS_SCRUB_INTERVAL_RESET  0x00001000u
+#define CPT_MCS_SCRUB_START_RESET     0x00000000u
+#define CPT_MCS_SCRUB_END_RESET       0x07FFFFFFu
+#define CPT_MCS_ECC_INJ_RESET         0x00000000u
+#define CPT_MCS_ECC_INJ_DATA_RESET    0x00000000u
+#define CPT_MCS_ECC_INJ_CHECK_RESET   0x00000000u
+#define CPT_MCS_CMDQ_ARG_RESET        0x00000000u
+
+#endif /* CPT_MCS_REGS_H */
