@@ -233,8 +233,9 @@ mask does not cover at that moment (host bytes merged while the fill was in
 flight win), and the entry becomes an ordinary full write.
 
 * A fill that is uncorrectable, or that the read path answers with time-out,
-  fills the missing bytes with what it has and marks the entry poisoned,
-  raising cause ``POISON``. A poisoned entry is written with every beat's
+  while bytes are still missing fills them with what it has and marks the
+  entry poisoned, raising cause ``POISON``. If merges have made the host mask
+  full by then, the entry stays clean. A poisoned entry is written with every beat's
   check byte XORed with ``0x03``, so later reads of the address see
   ``RspUncorr``.
 * A scrub entry is a write entry with an empty mask and the scrub flag. Its
@@ -537,11 +538,12 @@ refreshes pulled in. It lies between -8 and 9.
   stops activates, lets issued bursts finish, precharges all banks and
   refreshes until the credit is below ``REF_URGENT``.
 * A tick that finds eight owed is an error: cause ``REFRESH_LATE``, counted in
-  ``REF_LATE_COUNT``, and the credit becomes 9 and no higher.
+  ``REF_LATE_COUNT``, and the credit becomes 9 and no higher. A tick that
+  finds nine owed is lost to the credit.
 
 A refresh sequence is PREA (when a bank is open or the state is unknown),
 ``T_RP``, REF, and the hold falls after the REF. ``T_RFC`` then keeps the
-next command away. Over any span, refreshes issued equal ticks minus the
+next command away. Over any span without REFRESH_LATE, refreshes issued equal ticks minus the
 change of the credit, and ``REF_TICKS`` and ``REF_COUNT`` count both.
 Refreshes from the firmware queue do not change the credit.
 
@@ -574,9 +576,12 @@ CKE      7      Drive ``cke`` to ``ARG[0]`` from the next cycle
 
 MRS, ZQCL and REF need every bank closed, so the queue issues a PREA first
 when a bank is open or the bank state is unknown. No DRAM command is issued
-while ``cke`` is low. Both levels are 0 after reset, and the initialization
-is: ``RESET_N 1``, ``WAIT`` 500 µs, ``CKE 1``, ``WAIT`` tXPR, the seven MRS
-entries, ``ZQCL``, then ``CTRL.INIT_DONE``. With ``INIT_DONE`` set and the
+while ``cke`` is low: MRS, ZQCL, PREA and REF entries then retire without a
+command. A WAIT lasts at least ``ARG`` cycles, and codes 8 to 15 retire like
+NOP. Both levels are 0 after reset, and the initialization is: ``RESET_N 1``,
+``WAIT`` 500 µs, ``CKE 1``, ``WAIT`` tXPR, the seven MRS entries, ``ZQCL``,
+a ``WAIT`` that covers tZQinit beyond ``T_ZQCL`` and tDLLK, then
+``CTRL.INIT_DONE``. With ``INIT_DONE`` set and the
 bank state unknown, the block issues a PREA before its first host command.
 
 PHY windows
@@ -587,10 +592,12 @@ handshakes.
 
 On a PHY-master request the block raises a hold, lets issued bursts and their
 data finish (every write burst out, every read answered), refreshes while the
-credit is at ``REF_URGENT`` or above, and issues a PREA. It raises
-``dfi_phymstr_ack_o`` once ``T_RP``, ``T_RFC``, ``T_WR``, ``T_RTP`` and
-``T_MOD`` have run out since the last command, so the PHY's first command is
-legal. A training request (type 3) is acknowledged only with no refresh owed
+credit is at ``REF_URGENT`` or above, and issues a PREA when a bank is open
+or the bank state is unknown. It raises ``dfi_phymstr_ack_o`` in the first
+cycle in which a command on ``ROW_PHASE`` would meet ``T_RP``, ``T_RFC``,
+``T_WR``, ``T_RTP``, ``T_MOD``, ``T_ZQCS`` and ``T_ZQCL`` since the block's
+last command. The PHY issues its first command no earlier than the cycle after
+it sees the acknowledge, so that command is legal on any phase. A training request (type 3) is acknowledged only with no refresh owed
 (credit at most 0), so the block refreshes first if needed, and the credit is
 frozen (no ticks) while its acknowledge is high. For any other type the ticks
 go on and the owed refreshes are paid after the window.
@@ -616,7 +623,9 @@ Maintenance priority
 
 The maintenance unit runs one job at a time and finishes it before the next.
 When several are pending, it starts them in this order: urgent refresh,
-PHY-master window, update window, firmware queue, ZQCS, refresh while idle.
+PHY-master window, update window, firmware queue, ZQCS, the PREA that ends an
+unknown bank state once ``INIT_DONE`` is set, refresh while idle. A request
+that is still high from before a reset blocks every job until it falls.
 
 Patrol scrubber
 ---------------

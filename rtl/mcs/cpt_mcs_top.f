@@ -9,6 +9,8 @@ ${CPT_ROOT}/rtl/mcs/cpt_mcs_pick.sv
 ${CPT_ROOT}/rtl/mcs/cpt_mcs_ref.sv
 ${CPT_ROOT}/rtl/mcs/cpt_mcs_scrub.sv
 ${CPT_ROOT}/rtl/mcs/cpt_mcs_dfi.sv
+${CPT_ROOT}/rtl/mcs/cpt_mcs_ecc_enc.sv
+${CPT_ROOT}/rtl/mcs/cpt_mcs_ecc_dec.sv
 ${CPT_ROOT}/rtl/mcs/cpt_mcs_ecc.sv
 ${CPT_ROOT}/rtl/mcs/cpt_mcs_resp.sv
 ${CPT_ROOT}/rtl/mcs/cpt_mcs_regs.sv
