@@ -1,8 +1,9 @@
 // One-read one-write register file wrapper with registered read data
 //
 // A read returns the addressed word in the cycle after re_i, and the data is
-// not held beyond that cycle. For synthesis an array over 4,096 bits maps onto
-// ASAP7 fakeregfile macros tiled in width, and a smaller one stays in flops.
+// not held beyond that cycle. In the synthesis build (CPT_MCS_ASAP7_MACROS) an
+// array over 4,096 bits maps onto ASAP7 fakeregfile macros tiled in width, and
+// a smaller one stays in flops.
 // Reading a word in the cycle it is written returns unspecified data.
 
 module cpt_mcs_rf_1r1w #(
@@ -19,7 +20,7 @@ module cpt_mcs_rf_1r1w #(
     output logic [Width-1:0] rdata_o
 );
 
-`ifdef SYNTHESIS
+`ifdef CPT_MCS_ASAP7_MACROS
   localparam int unsigned FlopLimitBits = 4096;
 
   // Macro geometry for the depth
