@@ -1,12 +1,16 @@
-# gatesyn script for make synth: full-size cpt_top at the ASAP7 slow corner.
-# The Makefile passes the settings through the environment:
+# gatesyn script for make synth and make synth-mcs: a full-size top at the
+# ASAP7 slow corner. The Makefile passes the settings through the environment:
 #   CPT_ROOT      repository root, for the file lists
+#   SYNTH_TOP     top module, SYNTH_FLIST its file list under CPT_ROOT
+#   SYNTH_DEFINE  the define that selects the macros of the RAM wrappers
+#   SYNTH_RESETS  asynchronous reset inputs
 #   SYNTH_OUT     output folder (netlist and reports)
 #   SYNTH_LIBS    Liberty files, cells first and macros last
 #   SYNTH_DONT_USE, SYNTH_SDC, SYNTH_THREADS, SYNTH_EFFORT,
-#   SYNTH_PARAMS (NAME=VALUE words for the top parameters)
+#   SYNTH_PARAMS (NAME=VALUE words for the top parameters, or "none")
+#   SYNTH_PORT_PATHS (optional) "FROM TO" port patterns of a port-to-port path to report
 
-foreach name {CPT_ROOT SYNTH_OUT SYNTH_LIBS SYNTH_DONT_USE SYNTH_SDC SYNTH_THREADS SYNTH_EFFORT SYNTH_PARAMS} {
+foreach name {CPT_ROOT SYNTH_TOP SYNTH_FLIST SYNTH_DEFINE SYNTH_RESETS SYNTH_OUT SYNTH_LIBS SYNTH_DONT_USE SYNTH_SDC SYNTH_THREADS SYNTH_EFFORT SYNTH_PARAMS} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts stderr "synth.tcl: $name is not set"
     exit 2
@@ -52,26 +56,29 @@ proc read_file_list {path sources_var includes_var} {
 
 set sources [list]
 set includes [list]
-read_file_list $::env(CPT_ROOT)/rtl/cpt_top.f sources includes
+read_file_list $::env(CPT_ROOT)/$::env(SYNTH_FLIST) sources includes
 
-set rtl_options [list -top cpt_top -define CPT_ASAP7_MACROS]
+set top $::env(SYNTH_TOP)
+set rtl_options [list -top $top -define $::env(SYNTH_DEFINE)]
 foreach dir $includes {
   lappend rtl_options -include $dir
 }
 foreach word $::env(SYNTH_PARAMS) {
-  lappend rtl_options -parameter $word
+  if {$word ne "none"} {
+    lappend rtl_options -parameter $word
+  }
 }
 read_rtl {*}$rtl_options {*}$sources
 
 # Registers keep their polarity so that the netlist can be proved against RTL
 set_design_rules -same_polarity
-set_reset_inputs {phy_rst_ni rst_ni}
+set_reset_inputs $::env(SYNTH_RESETS)
 
 read_sdc $::env(SYNTH_SDC)
 
 synthesize -effort $::env(SYNTH_EFFORT) -stages $out/stages
 
-write_netlist $out/cpt_top.v
+write_netlist $out/$top.v
 write_register_record $out/registers.tsv
 
 report_results > $out/results.rpt
@@ -81,7 +88,10 @@ report_worst_slack -max > $out/wns.rpt
 report_tns -max > $out/tns.rpt
 report_checks -path_count 20 -format full > $out/paths.rpt
 report_checks -path_count 200 -format end > $out/endpoints.rpt
-report_checks -from [get_ports dfi_mc_cmd_i*] -to [get_ports dfi_phy_cmd_o*] -format full > $out/port_paths.rpt
+if {[info exists ::env(SYNTH_PORT_PATHS)] && $::env(SYNTH_PORT_PATHS) ne ""} {
+  lassign $::env(SYNTH_PORT_PATHS) port_from port_to
+  report_checks -from [get_ports $port_from] -to [get_ports $port_to] -format full > $out/port_paths.rpt
+}
 report_estimate -path_count 4 > $out/estimate.rpt
 report_check_types -max_slew -max_capacitance -max_fanout -violators > $out/drv.rpt
 report_memories > $out/memories.rpt

@@ -25,7 +25,7 @@ PNR_EXE ?= /usr/local/bin/laypnr
 
 # make synth: the script takes its settings from the environment (see its head).
 # The run record turns an SDC line that fails into a failed run.
-SYNTH_RUN ?= $(SYNTH_TOOL) --run-record $(SYNTH_OUT)/synth.run.json tools/synth.tcl
+SYNTH_RUN ?= $(SYNTH_TOOL) --run-record $$SYNTH_OUT/synth.run.json tools/synth.tcl
 SYNTH_EFFORT ?= medium
 
 # Static timing of the netlist with OpenROAD commands (syn/sta_check.tcl)
