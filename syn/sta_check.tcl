@@ -1,8 +1,8 @@
 # Static timing of the synthesized netlist at the slow (setup) and fast (hold) corners
-# Settings come from the environment: STA_NETLIST, STA_SDC, STA_WC_LIBS,
-# STA_BC_LIBS and STA_OUT.
+# Settings come from the environment: STA_TOP, STA_NETLIST, STA_SDC,
+# STA_WC_LIBS, STA_BC_LIBS and STA_OUT.
 
-foreach name {STA_NETLIST STA_SDC STA_WC_LIBS STA_BC_LIBS STA_OUT} {
+foreach name {STA_TOP STA_NETLIST STA_SDC STA_WC_LIBS STA_BC_LIBS STA_OUT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
     puts stderr "sta_check.tcl: $name is not set"
     exit 2
@@ -20,7 +20,7 @@ foreach lib $::env(STA_BC_LIBS) {
 }
 
 read_verilog $::env(STA_NETLIST)
-link_design cpt_top
+link_design $::env(STA_TOP)
 read_sdc $::env(STA_SDC)
 
 # Reset networks are left unbuffered until placement, so we time only data

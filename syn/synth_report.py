@@ -51,8 +51,9 @@ def synthesis_summary(folder):
     by_cell = {name: (int(count), float(area)) for count, area, name in rows if name != "cells"}
     summary["flops"] = sum(c for n, (c, _) in by_cell.items() if n.startswith("DFF"))
     summary["latches"] = sum(c for n, (c, _) in by_cell.items() if n.startswith(("DHL", "DLL")))
-    summary["macros"] = sum(c for n, (c, _) in by_cell.items() if n.startswith("fakeram"))
-    summary["macro_area"] = sum(a for n, (_, a) in by_cell.items() if n.startswith("fakeram"))
+    macro = ("fakeram", "fakeregfile")
+    summary["macros"] = sum(c for n, (c, _) in by_cell.items() if n.startswith(macro))
+    summary["macro_area"] = sum(a for n, (_, a) in by_cell.items() if n.startswith(macro))
     counted = sum(c for c, _ in by_cell.values())
     if counted != summary["cells"]:
         raise ReportError(f"cells.rpt: rows add up to {counted}, results.rpt says {summary['cells']}")
@@ -122,6 +123,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("folder", type=Path, help="build folder of make synth")
     parser.add_argument("--paths", type=int, default=10, help="worst endpoints to list")
+    parser.add_argument("--port-path", default="DFI cmd mux",
+                        help="label of the port-to-port path report, or 'none' for a top without one")
     args = parser.parse_args()
 
     try:
@@ -129,7 +132,8 @@ def main():
         setup = endpoints(args.folder, "endpoints.rpt")
         levels = path_levels(args.folder)
         estimate = estimate_slack(args.folder)
-        mux_end, mux_slack = port_paths(args.folder)
+        if args.port_path != "none":
+            mux_end, mux_slack = port_paths(args.folder)
         sta_setup = sta_value(args.folder, "sta_setup_wns.rpt", "worst slack max")
         sta_hold = sta_value(args.folder, "sta_hold_wns.rpt", "worst slack min")
         sta_hold_tns = sta_value(args.folder, "sta_hold_tns.rpt", "tns min")
@@ -146,7 +150,8 @@ def main():
     print(f"layout est.    {estimate:.1f} ps (worst slack with estimated wires and clock tree)")
     print(f"setup, no wire {sta_setup:.1f} ps (slow corner, static timing without wires)")
     print(f"hold WNS       {sta_hold:.1f} ps (fast corner, ideal clock, no wires), TNS {sta_hold_tns:.1f} ps")
-    print(f"DFI cmd mux    {mux_slack:.1f} ps at {mux_end}")
+    if args.port_path != "none":
+        print(f"{args.port_path:14s} {mux_slack:.1f} ps at {mux_end}")
 
     print(f"\nWorst {args.paths} setup endpoints (slow corner)")
     print(f"{'slack':>9} {'levels':>6}  endpoint <- startpoint")
