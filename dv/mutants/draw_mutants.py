@@ -104,6 +104,8 @@ def main():
     parser.add_argument("--unit", action="append", required=True,
                         help="unit=count=test, e.g. cfc=4=cfc_unit")
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--rtl", default="rtl", help="folder of the block's RTL")
+    parser.add_argument("--prefix", default="cpt_", help="module prefix of the block")
     parser.add_argument("--add", action="store_true",
                         help="draw for units that already have rows, to replace rows that left")
     args = parser.parse_args()
@@ -119,8 +121,9 @@ def main():
         if unit in have_units and not args.add:
             print(f"{unit}: rows exist, not drawn again")
             continue
-        files = sorted(set((ROOT / "rtl").glob(f"cpt_{unit}.sv")) |
-                       set((ROOT / "rtl").glob(f"cpt_{unit}_*.sv")))
+        rtl = ROOT / args.rtl
+        files = sorted(set(rtl.glob(f"{args.prefix}{unit}.sv")) |
+                       set(rtl.glob(f"{args.prefix}{unit}_*.sv")))
         pool = [(f, n, t) for f in files for n, t in candidate_lines(f)]
         control = [c for c in pool if CONTROL_WORDS.search(c[2])]
         data = [c for c in pool if not CONTROL_WORDS.search(c[2])]
