@@ -283,6 +283,33 @@ module tb_cpt_mcs_ecc;
     if (exp_ce_valid) expect_equal("ce_addr_o", ce_addr, exp_ce_addr);
   endtask
 
+  // Reset values, checked while the reset is low and in the cycle after it
+  // rises, before the first edge loads anything
+  task automatic check_reset_values(string when);
+    expect_equal({"enc_valid_o ", when}, enc_valid, 1'b0);
+    expect_equal({"inj_done_o ", when}, inj_done, 1'b0);
+    expect_equal({"dec_o.valid ", when}, dec.valid, 1'b0);
+    expect_equal({"rsp_port_busy_o ", when}, rsp_port_busy, 1'b0);
+    expect_equal({"ce_valid_o ", when}, ce_valid, 1'b0);
+    expect_equal({"ev_ce_o ", when}, ev_ce, 1'b0);
+    expect_equal({"ev_ue_o ", when}, ev_ue, 1'b0);
+    expect_equal({"ecc_status_o ", when}, ecc_status, '0);
+  endtask
+
+  task automatic model_reset();
+    exp_enc_valid     = 1'b0;
+    exp_inj_done      = 1'b0;
+    clear_enable_next = 1'b0;
+    exp_s1            = '0;
+    exp_s2            = '0;
+    exp_busy          = 1'b0;
+    exp_status        = '0;
+    exp_ev_ce         = 1'b0;
+    exp_ev_ue         = 1'b0;
+    exp_ce_valid      = 1'b0;
+    exp_ce_addr       = '0;
+  endtask
+
   // One clock: model the edge, take it, check, and return the inputs to idle
   task automatic tick();
     model_edge();
@@ -584,8 +611,8 @@ module tb_cpt_mcs_ecc;
   endtask
 
   // Random bursts with zero to three flipped bits per beat, random gaps, clears
-  task automatic test_random();
-    for (int n = 0; n < RandomBursts; n++) begin
+  task automatic test_random(int unsigned bursts);
+    for (int n = 0; n < bursts; n++) begin
       burst_t beats;
       beats = encode_burst(random_data(), $urandom_range(0, 15) == 0);
       for (int beat = 0; beat < BurstBeats; beat++) begin
@@ -606,6 +633,41 @@ module tb_cpt_mcs_ecc;
     idle(4);
   endtask
 
+  // Reset falls between two edges with both paths busy
+  task automatic test_reset();
+    burst_t mask;
+    mask = '0;
+    mask[2][7] = 1'b1;
+    cfg.scrub_on_ce = 1'b1;
+    write_burst(random_data(), 1'b0);
+    read_with_errors(random_data(), mask, RdHost, EccCorr, 8'b0000_0100, '0);
+    wdata_valid = 1'b1;
+    wdata = random_data();
+    read_with_errors(random_data(), mask, RdHost, EccCorr, 8'b0000_0100, '0);
+    expect_equal("busy before the reset", {enc_valid, rsp_port_busy, dec.valid}, 3'b111);
+    expect_equal("counts before the reset", ecc_status.ce_count != '0, 1'b1);
+
+    wdata_valid = 1'b1;
+    wdata = random_data();
+    rd_burst.valid = 1'b1;
+    rd_burst.timeout = 1'b0;
+    rd_burst.tag = random_tag(RdHost);
+    rd_burst.beats = encode_burst(random_data(), 1'b0) ^ mask;
+    #2 rst_n = 1'b0;
+    #1 check_reset_values("as the reset falls");
+    repeat (2) @(negedge clk);
+    check_reset_values("in a reset under traffic");
+
+    wdata_valid = 1'b0;
+    rd_burst.valid = 1'b0;
+    model_reset();
+    rst_n = 1'b1;
+    #1 check_reset_values("after a reset under traffic");
+    @(negedge clk);
+    check_outputs();
+    test_random(300);
+  endtask
+
   initial begin
     int unsigned exhaustive_beat;
 
@@ -619,8 +681,11 @@ module tb_cpt_mcs_ecc;
     exp_enc_beats  = '0;
 
     repeat (3) @(negedge clk);
+    check_reset_values("in reset");
     rst_n = 1'b1;
+    #1 check_reset_values("before the first edge");
     @(negedge clk);
+    check_outputs();
 
     if (!$value$plusargs("EXHAUSTIVE_BEAT=%d", exhaustive_beat)) begin
       exhaustive_beat = $urandom_range(0, BurstBeats - 1);
@@ -635,7 +700,8 @@ module tb_cpt_mcs_ecc;
     test_poison();
     test_timeout();
     test_log();
-    test_random();
+    test_random(RandomBursts);
+    test_reset();
 
     $display("tb_cpt_mcs_ecc: %0d checks in %0d cycles", checks, cycles);
     if (errors == 0) begin

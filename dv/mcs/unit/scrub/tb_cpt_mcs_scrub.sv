@@ -81,6 +81,40 @@ module tb_cpt_mcs_scrub;
     ce_valid = 1'b0;
   endtask
 
+  int ignored_wait;
+
+  // With SCRUB_INTERVAL 2 a tick falls in the cycle of the retry, so a new
+  // offer is made before the retry is known. When that offer is retried too,
+  // both addresses must still come back before the walk moves past them.
+  task automatic retry_behind_offer();
+    addr_t first;
+    addr_t second;
+    addr_t later;
+    bit    first_back;
+    bit    second_back;
+    cfg.scrub_en = 1'b0;
+    while (scrub_valid) take_offer(first, ignored_wait);
+    cfg.scrub_interval = 24'd2;
+    cfg.scrub_start = 28'h400;
+    cfg.scrub_end = 28'h40F;
+    @(negedge clk);
+    cfg.scrub_en = 1'b1;
+    take_offer(first, ignored_wait, 0, 1'b1);
+    expect_equal("walk before the retry", first, 28'h400);
+    take_offer(second, ignored_wait, 0, 1'b1);
+    expect_equal("retried address next", second, first);
+    first_back  = 0;
+    second_back = 0;
+    for (int n = 0; n < 4; n++) begin
+      take_offer(later, ignored_wait);
+      $display("retry behind an offer: offer %0d after the retries is %0h", n, later);
+      if (later == first) first_back = 1;
+      if (later == second) second_back = 1;
+    end
+    expect_equal("first retried address offered again", first_back, 1);
+    expect_equal("second retried address offered again", second_back, 1);
+  endtask
+
   initial begin
     addr_t addr;
     int waited;
@@ -94,10 +128,15 @@ module tb_cpt_mcs_scrub;
     repeat (40) @(negedge clk);
     expect_equal("no offer while disabled", scrub_valid, 0);
 
+    // The RetryNeedsTake assertion is armed from reset until the first take.
+    // No port shows its state, so we read the scrubber's own record.
+    expect_equal("retry check armed before the first take", dut.last_valid_q, 0);
+
     // Walk with wrap, offers every interval when taken at once
     cfg.scrub_en = 1'b1;
     start_passes = passes;
     take_offer(addr, waited);
+    expect_equal("retry check after the first take", dut.last_valid_q, 1);
     for (int n = 0; n < 12; n++) begin
       expect_equal("walk address", addr, 28'h100 + (n % 5));
       take_offer(addr, waited);
@@ -156,6 +195,38 @@ module tb_cpt_mcs_scrub;
     take_offer(addr, waited);
     take_offer(addr, waited);
     expect_equal("interval one", waited, 1);
+
+    // Retried twice: the address comes back until intake enters it
+    cfg.scrub_en = 1'b0;
+    while (scrub_valid) take_offer(addr, waited);
+    cfg.scrub_interval = 24'd16;
+    cfg.scrub_start = 28'h300;
+    cfg.scrub_end = 28'h307;
+    @(negedge clk);
+    cfg.scrub_en = 1'b1;
+    take_offer(addr, waited, 0, 1'b1);
+    expect_equal("walk before two retries", addr, 28'h300);
+    take_offer(addr, waited, 0, 1'b1);
+    expect_equal("first retry", addr, 28'h300);
+    take_offer(addr, waited);
+    expect_equal("second retry", addr, 28'h300);
+    // take_offer returned after the retry cycle
+    expect_equal("second retry interval", waited, 16 - 2);
+    take_offer(addr, waited);
+    expect_equal("walk after two retries", addr, 28'h301);
+
+    // The same for a SCRUB_ON_CE address, held before each take
+    ce_request(28'hC1);
+    take_offer(addr, waited, 3, 1'b1);
+    expect_equal("CE before two retries", addr, 28'hC1);
+    take_offer(addr, waited, 5, 1'b1);
+    expect_equal("first CE retry", addr, 28'hC1);
+    take_offer(addr, waited);
+    expect_equal("second CE retry", addr, 28'hC1);
+    take_offer(addr, waited);
+    expect_equal("walk after CE retries", addr, 28'h302);
+
+    if ($test$plusargs("RETRY_BEHIND_OFFER")) retry_behind_offer();
 
     if (errors == 0) begin
       $display("tb_cpt_mcs_scrub: %0d checks", checks);
