@@ -4,7 +4,8 @@
 // cycles, and the offer stays up until intake takes it. The address is a
 // retried scrub first, then the head of the two-entry SCRUB_ON_CE queue, then
 // the patrol walk from SCRUB_START to SCRUB_END. Intake answers a retry one
-// stage after the take, so the last taken address is kept for it.
+// stage after the take, so the last taken address is kept for it, and a retry
+// that meets a tick becomes the offer of that tick.
 
 module cpt_mcs_scrub
   import cpt_mcs_pkg::*;
@@ -70,6 +71,9 @@ module cpt_mcs_scrub
   logic                  take;
   logic                  ce_pop;
   logic  [   CeCntW-1:0] ce_kept;
+  logic                  retry_pending;
+  addr_t                 retry_addr;
+  logic                  offer_load;
 
   // ---------------------------------------------------------------------------
   // Interval timer
@@ -92,16 +96,17 @@ module cpt_mcs_scrub
   // Offer
   // ---------------------------------------------------------------------------
 
-  assign take = scrub_take_i && offer_valid_q;
+  assign take       = scrub_take_i && offer_valid_q;
+  assign offer_load = tick && !offer_valid_q;
 
   always_comb begin
     offer_valid_d = offer_valid_q && !take;
     offer_addr_d  = offer_addr_q;
     offer_src_d   = offer_src_q;
-    if (tick && !offer_valid_q) begin
-      if (retry_valid_q) begin
+    if (offer_load) begin
+      if (retry_pending) begin
         offer_valid_d = 1'b1;
-        offer_addr_d  = retry_addr_q;
+        offer_addr_d  = retry_addr;
         offer_src_d   = SrcRetry;
       end else if (ce_count_q != '0) begin
         offer_valid_d = 1'b1;
@@ -152,14 +157,17 @@ module cpt_mcs_scrub
     end
   end
 
-  // A retry names the last address taken, whatever its source
+  // A retry names the last address taken, whatever its source. It arrives
+  // the cycle after the take, when no offer is up, and no other offer is made
+  // while it waits, so one slot holds every retry in order. The slot empties
+  // when its address is loaded into the offer, which keeps it until the take,
+  // so a take never clears a retry that came after the load.
+  assign retry_pending = retry_valid_q || scrub_retry_i;
+  assign retry_addr    = scrub_retry_i ? last_addr_q : retry_addr_q;
+
   always_comb begin
-    retry_valid_d = retry_valid_q && !(take && offer_src_q == SrcRetry);
-    retry_addr_d  = retry_addr_q;
-    if (scrub_retry_i) begin
-      retry_valid_d = 1'b1;
-      retry_addr_d  = last_addr_q;
-    end
+    retry_valid_d = retry_pending && !offer_load;
+    retry_addr_d  = retry_addr;
   end
 
   // ---------------------------------------------------------------------------
@@ -214,15 +222,26 @@ module cpt_mcs_scrub
                                        (scrub_addr_o))
   `CPT_MCS_ASSERT(TakeNeedsOffer, scrub_take_i |-> scrub_valid_o)
   `CPT_MCS_ASSERT(RetryNeedsTake, scrub_retry_i |-> last_valid_q)
+  `CPT_MCS_ASSERT(RetryFollowsTake, scrub_retry_i |-> $past(take))
   `CPT_MCS_ASSERT(CeQueueBound, ce_count_q <= CeCntW'(CeDepth))
+
+  // Retry slot of one
+  `CPT_MCS_ASSERT(RetrySlotFree, scrub_retry_i |-> !retry_valid_q)
+  `CPT_MCS_ASSERT(RetryWaitsWithoutOffer, retry_pending |-> !offer_valid_q)
   `CPT_MCS_ASSERT(RetryOfferedFirst,
-                  tick && !offer_valid_q && retry_valid_q |=> scrub_addr_o == $past(retry_addr_q))
+                  offer_load && retry_pending |=> scrub_valid_o && offer_src_q == SrcRetry)
+
+  // No retried address dropped: it waits in the slot or becomes the offer
+  `CPT_MCS_ASSERT(RetryNotDropped,
+                  retry_pending |=> retry_valid_q ? retry_addr_q == $past(retry_addr)
+                  : scrub_valid_o && offer_src_q == SrcRetry && scrub_addr_o == $past(retry_addr))
 
   `CPT_MCS_ASSERT_KNOWN(ScrubValidKnown, scrub_valid_o)
   `CPT_MCS_ASSERT_KNOWN(ScrubPassKnown, ev_scrub_pass_o)
 
   `CPT_MCS_COVER(CoverCeDropped, ce_valid_i && ce_kept == CeCntW'(CeDepth))
   `CPT_MCS_COVER(CoverRetryReoffered, take && offer_src_q == SrcRetry)
+  `CPT_MCS_COVER(CoverRetryAtTick, scrub_retry_i && offer_load)
   `CPT_MCS_COVER(CoverWalkWraps, ev_scrub_pass_o)
 
 endmodule
