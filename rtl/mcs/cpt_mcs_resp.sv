@@ -124,7 +124,16 @@ module cpt_mcs_resp
   // The pick's slot is always the registered lowest free slot, so we rank the
   // free slots with and without it ahead of the picker's late decision and
   // choose at the end.
+  //
+  // Intake decides a forward on the slot offered in cycle t and writes it in
+  // t+1, so that slot is held out of both offers of t+1 and out of the count
+  // that the picker and intake see then.
   slot_vec_t                fwd_vec;
+  slot_vec_t                offer_vec;
+  slot_vec_t                rank_free;
+  slot_idx_t                held_q;
+  logic                     held_valid_q;
+  logic                     held_free;
   slot_vec_t                release_vec;
   slot_vec_t                pick_vec;
   slot_vec_t                early_free;
@@ -141,12 +150,14 @@ module cpt_mcs_resp
   assign fwd_vec = fwd_valid_i ? slot_vec_t'(1) << fwd_slot_i : '0;
   assign release_vec = release_slot ? slot_vec_t'(1) << out_slot_q : '0;
   assign pick_vec = slot_vec_t'(1) << slot_pick_q;
+  assign offer_vec = slot_vec_t'(1) << slot_fwd_q;
   assign early_free = (free_q & ~fwd_vec) | release_vec;
+  assign rank_free = early_free & ~offer_vec;
 
-  assign keep_first = lowest(early_free);
-  assign keep_second = lowest(clear_lowest(early_free));
-  assign take_first = lowest(early_free & ~pick_vec);
-  assign take_second = lowest(clear_lowest(early_free & ~pick_vec));
+  assign keep_first = lowest(rank_free);
+  assign keep_second = lowest(clear_lowest(rank_free));
+  assign take_first = lowest(rank_free & ~pick_vec);
+  assign take_second = lowest(clear_lowest(rank_free & ~pick_vec));
 
   assign free_d = early_free & ~(pick ? pick_vec : '0);
   assign slot_avail_d = slot_avail_q - SlotCntW'(pick) - SlotCntW'(fwd_valid_i)
@@ -157,16 +168,21 @@ module cpt_mcs_resp
       free_q       <= '1;
       slot_pick_q  <= slot_idx_t'(0);
       slot_fwd_q   <= slot_idx_t'(1);
+      held_q       <= slot_idx_t'(0);
+      held_valid_q <= 1'b0;
       slot_avail_q <= SlotCntW'(NumSlots);
     end else begin
       free_q       <= free_d;
       slot_avail_q <= slot_avail_d;
       slot_pick_q  <= pick ? take_first : keep_first;
       slot_fwd_q   <= pick ? take_second : keep_second;
+      held_q       <= slot_fwd_q;
+      held_valid_q <= 1'b1;
     end
   end
 
-  assign slot_avail_o = slot_avail_q;
+  assign held_free    = held_valid_q && free_q[held_q];
+  assign slot_avail_o = slot_avail_q - SlotCntW'(held_free);
   assign slot_pick_o  = slot_pick_q;
   assign slot_fwd_o   = slot_fwd_q;
 
@@ -400,7 +416,11 @@ module cpt_mcs_resp
   // A slot is freed once, after it was written
   `CPT_MCS_ASSERT(ReleaseDone, release_slot |-> done_q[out_slot_q] && !free_q[out_slot_q])
 
-  `CPT_MCS_ASSERT(AvailCount, slot_avail_o == free_count)
+  `CPT_MCS_ASSERT(AvailCount, slot_avail_q == free_count)
+
+  // The slot offered for a forward in the previous cycle is offered to nobody now
+  `CPT_MCS_ASSERT(HeldNotOffered, !held_free || slot_avail_o < SlotCntW'(2)
+                  || (slot_pick_o != held_q && slot_fwd_o != held_q))
 
   `CPT_MCS_ASSERT(CompletionBounded, cq_count_q <= SlotCntW'(NumSlots))
 

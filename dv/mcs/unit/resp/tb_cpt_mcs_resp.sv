@@ -39,11 +39,16 @@ module tb_cpt_mcs_resp;
     data_t d; for (int i = 0; i < 8; i++) d[i*32 +: 32] = 32'(s * 32'h9E3779B1 + i); return d;
   endfunction
 
+  // The slot offered for a forward in the previous cycle is held out of the
+  // offers and the count of this cycle
+  int held_m = -1;
+  int offered_fwd = -1;
+
   function automatic int popcount_free();
-    int c = 0; for (int i = 0; i < NumSlots; i++) c += free_m[i]; return c;
+    int c = 0; for (int i = 0; i < NumSlots; i++) c += free_m[i] && i != held_m; return c;
   endfunction
   function automatic int nth_free(int k);
-    for (int i = 0; i < NumSlots; i++) if (free_m[i]) begin if (k == 0) return i; k--; end
+    for (int i = 0; i < NumSlots; i++) if (free_m[i] && i != held_m) begin if (k == 0) return i; k--; end
     return -1;
   endfunction
 
@@ -55,6 +60,7 @@ module tb_cpt_mcs_resp;
     for (int i = 0; i < NumSlots; i++) free_m[i] = 1;
     repeat (3) @(negedge clk);
     rst_n = 1;
+    held_m = int'(slot_fwd);
     for (int t = 0; t < 20000; t++) begin
       int phase_mode;
       @(negedge clk);
@@ -64,6 +70,7 @@ module tb_cpt_mcs_resp;
       if (popcount_free() >= 1 && slot_pick != nth_free(0)) fail($sformatf("pick %0d model %0d", slot_pick, nth_free(0)));
       if (popcount_free() >= 2 && slot_fwd != nth_free(1)) fail($sformatf("fwd %0d model %0d", slot_fwd, nth_free(1)));
       if (slot_avail == 0) full_hits++;
+      offered_fwd = int'(slot_fwd);
       if (t == 10000) max_m = 0;
       // Check the channel
       if (rsp_valid) begin
@@ -138,6 +145,7 @@ module tb_cpt_mcs_resp;
         col_issue.valid = 1; col_issue.write = $urandom_range(1); col_issue.kind = RdFill;
       end
       if (pending_release >= 0) free_m[pending_release] = 1;
+      held_m = offered_fwd;
       perf_clear = (t == 10000);
       if (t > 10 && (t < 10000 || t > 10002) && max_latency > 32'(max_m)) fail($sformatf("max latency %0d above model %0d", max_latency, max_m));
     end
