@@ -271,6 +271,9 @@ Port                       Dir   Type                    Meaning
 ``max_latency_o``          out   32
 =========================  ====  ======================  ===========================================================
 
+Intake decides a forward on ``slot_fwd_o`` of cycle ``t`` and writes the slot
+in ``t+1``, so the response unit holds that slot out of both offers and out of
+``slot_avail_o`` in ``t+1``. One slot is therefore out of use in any cycle.
 The array sits behind ``cpt_mcs_rf_1r1w``, a one-read one-write register file
 wrapper with a behavioral model for simulation.
 
