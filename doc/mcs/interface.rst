@@ -593,11 +593,11 @@ handshakes.
 On a PHY-master request the block raises a hold, lets issued bursts and their
 data finish (every write burst out, every read answered), refreshes while the
 credit is at ``REF_URGENT`` or above, and issues a PREA when a bank is open
-or the bank state is unknown. It raises ``dfi_phymstr_ack_o`` in the first
-cycle in which a command on ``ROW_PHASE`` would meet ``T_RP``, ``T_RFC``,
-``T_WR``, ``T_RTP``, ``T_MOD``, ``T_ZQCS`` and ``T_ZQCL`` since the block's
-last command. The PHY issues its first command no earlier than the cycle after
-it sees the acknowledge, so that command is legal on any phase. A training request (type 3) is acknowledged only with no refresh owed
+or the bank state is unknown. It raises ``dfi_phymstr_ack_o`` one cycle after
+the first cycle in which a command on ``ROW_PHASE`` would meet ``T_RP``,
+``T_RFC``, ``T_WR``, ``T_RTP``, ``T_MOD``, ``T_ZQCS`` and ``T_ZQCL`` since the
+block's last command, so a PHY command on any phase of the acknowledge cycle
+is legal. A training request (type 3) is acknowledged only with no refresh owed
 (credit at most 0), so the block refreshes first if needed, and the credit is
 frozen (no ticks) while its acknowledge is high. For any other type the ticks
 go on and the owed refreshes are paid after the window.

@@ -12,7 +12,7 @@ ROOT = Path(__file__).resolve().parents[2]
 
 
 def main():
-    table = ROOT / "dv/mutants/mutants.tsv"
+    table = ROOT / (sys.argv[1] if len(sys.argv) > 1 else "dv/mutants/mutants.tsv")
     lines = table.read_text().splitlines()
     keys = lines[0].split("\t")
     out = [lines[0]]

@@ -144,6 +144,9 @@ module cpt_mcs_ref
   logic                     hold_q;
   logic                     hold_d;
   logic                     mstr_ack_q;
+  // The bank timings were already met a cycle before the acknowledge, so the
+  // PHY's first command is legal on any phase even in the acknowledge cycle
+  logic                     quiet_q;
   logic                     mstr_ack_d;
   logic                     upd_ack_q;
   logic                     upd_ack_d;
@@ -483,7 +486,7 @@ module cpt_mcs_ref
         end else if (fresh) begin
           if (win_ref_due) begin
             state_d = StWinRef;
-          end else if (quiet_i && dfi_idle_i
+          end else if (quiet_i && quiet_q && dfi_idle_i
                        && !(cke_q && training_req && credit_d > credit_t'(0))) begin
             mstr_ack_d = 1'b1;
             state_d    = StAck;
@@ -555,6 +558,7 @@ module cpt_mcs_ref
       hold_q            <= 1'b1;
       hold_age_q        <= '0;
       mstr_ack_q        <= 1'b0;
+      quiet_q           <= 1'b0;
       upd_ack_q         <= 1'b0;
       training_q        <= 1'b0;
       cke_q             <= 1'b0;
@@ -585,6 +589,7 @@ module cpt_mcs_ref
       hold_q       <= hold_d;
       hold_age_q   <= hold_age_d;
       mstr_ack_q   <= mstr_ack_d;
+      quiet_q      <= quiet_i;
       upd_ack_q    <= upd_ack_d;
       cke_q        <= cke_d;
       reset_n_q    <= reset_n_d;
@@ -642,7 +647,7 @@ module cpt_mcs_ref
   `CPT_MCS_ASSERT(OneWindow, !(mstr_ack_q && upd_ack_q))
   `CPT_MCS_ASSERT(WindowUnderHold, !window || hold_q)
   `CPT_MCS_ASSERT(PhymstrAckReady, !(mstr_ack_q && !$past(mstr_ack_q)) || $past
-                  (quiet_i && dfi_idle_i && hold_q && dfi_phymstr_req_i))
+                  (quiet_i && quiet_q && dfi_idle_i && hold_q && dfi_phymstr_req_i))
   `CPT_MCS_ASSERT(TrainingOwesNothing, !(mstr_ack_q && !$past(mstr_ack_q)
                   && training_q && cke_q) || credit_q <= credit_t'(0))
   `CPT_MCS_ASSERT(PhyupdAckReady, !(upd_ack_q && !$past(upd_ack_q)) || $past
