@@ -1,0 +1,5 @@
++incdir+${CPT_ROOT}/rtl/mcs
+${CPT_ROOT}/rtl/mcs/cpt_mcs_pkg.sv
+${CPT_ROOT}/rtl/mcs/cpt_mcs_queue.sv
+${CPT_ROOT}/rtl/mcs/cpt_mcs_intake.sv
+${CPT_ROOT}/dv/mcs/unit/queue/tb_cpt_mcs_queue.sv
