@@ -182,8 +182,26 @@ module cpt_mcs_top
   // Intake and queues
   // ---------------------------------------------------------------------------
 
-  // BEGIN intake-queue nets
-  // END intake-queue nets
+  // Intake to queues
+  logic                      iq_alloc;
+  logic                      iq_merge;
+  ent_idx_t                  iq_entry;
+  mask_t                     iq_mask;
+  data_t                     iq_data;
+  addr_t                     iq_addr;
+  dram_addr_t                iq_dram;
+  id_t                       iq_id;
+  stamp_t                    iq_stamp;
+  logic                      iq_scrub;
+  row_class_e                iq_class;
+  logic                      iq_dep_valid;
+  ent_idx_t                  iq_dep;
+  logic     [   WrIdxW-1:0]  iq_fwd_entry;
+  data_t                     iq_fwd_data;
+  logic                      iq_busy;
+  logic     [WrEntries-1:0]  iq_wr_full;
+  logic     [WrEntries-1:0]  iq_wr_picked;
+  logic     [WrEntries-1:0]  iq_wr_poison;
 
   cpt_mcs_intake u_intake (
       .clk_i           (clk_i),
@@ -215,9 +233,30 @@ module cpt_mcs_top
       .ev_read_o       (events.read_accepted),
       .ev_write_o      (events.write_accepted),
       .ev_forward_o    (events.forward),
-      .ev_scrub_o      (events.scrub)
-      // BEGIN intake-queue ports of intake
-      // END intake-queue ports of intake
+      .ev_scrub_o      (events.scrub),
+      .wr_cand_i       (wr_cand),
+      .ent_valid_i     (ent_valid),
+      .ent_addr_i      (ent_addr),
+      .ent_older_i     (ent_older),
+      .wr_full_i       (iq_wr_full),
+      .wr_picked_i     (iq_wr_picked),
+      .wr_poison_i     (iq_wr_poison),
+      .alloc_o         (iq_alloc),
+      .merge_o         (iq_merge),
+      .entry_o         (iq_entry),
+      .mask_o          (iq_mask),
+      .data_o          (iq_data),
+      .addr_o          (iq_addr),
+      .dram_o          (iq_dram),
+      .id_o            (iq_id),
+      .stamp_o         (iq_stamp),
+      .scrub_o         (iq_scrub),
+      .class_o         (iq_class),
+      .dep_valid_o     (iq_dep_valid),
+      .dep_o           (iq_dep),
+      .fwd_entry_o     (iq_fwd_entry),
+      .fwd_data_i      (iq_fwd_data),
+      .busy_o          (iq_busy)
   );
 
   cpt_mcs_queue u_queue (
@@ -252,9 +291,26 @@ module cpt_mcs_top
       .ev_row_hit_o    (events.row_hit),
       .ev_row_miss_o   (events.row_miss),
       .ev_row_conflict_o(events.row_conflict),
-      .ev_poison_o     (events.poison)
-      // BEGIN intake-queue ports of queue
-      // END intake-queue ports of queue
+      .ev_poison_o     (events.poison),
+      .alloc_i         (iq_alloc),
+      .merge_i         (iq_merge),
+      .entry_i         (iq_entry),
+      .mask_i          (iq_mask),
+      .data_i          (iq_data),
+      .addr_i          (iq_addr),
+      .dram_i          (iq_dram),
+      .id_i            (iq_id),
+      .stamp_i         (iq_stamp),
+      .scrub_i         (iq_scrub),
+      .class_i         (iq_class),
+      .dep_valid_i     (iq_dep_valid),
+      .dep_i           (iq_dep),
+      .fwd_entry_i     (iq_fwd_entry),
+      .fwd_data_o      (iq_fwd_data),
+      .intake_busy_i   (iq_busy),
+      .wr_full_o       (iq_wr_full),
+      .wr_picked_o     (iq_wr_picked),
+      .wr_poison_o     (iq_wr_poison)
   );
 
   // ---------------------------------------------------------------------------
