@@ -137,6 +137,11 @@ module cpt_mcs_scrub
         walk_d = walk_q + 1'b1;
       end
     end
+
+    // A range written while the walk runs restarts it at its first address
+    if (cfg_i.scrub_en && (walk_d < cfg_i.scrub_start || walk_d > cfg_i.scrub_end)) begin
+      walk_d = cfg_i.scrub_start;
+    end
   end
 
   // ---------------------------------------------------------------------------
