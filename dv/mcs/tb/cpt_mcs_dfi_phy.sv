@@ -442,6 +442,13 @@ module cpt_mcs_dfi_phy
 
   // RESET_n and CKE levels of one phase
   function automatic void track_power(dfi_cmd_t phase_cmd, int phase, longint clock, bit active);
+    // A reset held from time zero acts only at the first clock edge, so the
+    // levels of that edge are taken without a judgement
+    if (cyc == 0) begin
+      level_reset_n = phase_cmd.reset_n;
+      level_cke     = phase_cmd.cke;
+      return;
+    end
     if ($isunknown({phase_cmd.cke, phase_cmd.reset_n})) begin
       if (active) violation("power", $sformatf("cke or reset_n unknown at %s", clock_text(clock)));
       return;
