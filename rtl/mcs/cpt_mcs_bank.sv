@@ -48,26 +48,6 @@ module cpt_mcs_bank
   typedef logic [AgeW-1:0] age_t;
   typedef logic [GroupW-1:0] group_t;
 
-  // Counter step: count down to 0, or restart at T-1 if that is later
-  function automatic timer_t timer_next(timer_t count, logic load, timer_t limit);
-    timer_t next;
-    timer_t start;
-    next  = (count == '0) ? '0 : count - timer_t'(1);
-    start = (limit == '0) ? '0 : limit - timer_t'(1);
-    if (load && start > next) next = start;
-    return next;
-  endfunction
-
-  function automatic long_timer_t long_timer_next(long_timer_t count, logic load,
-                                                  long_timer_t limit);
-    long_timer_t next;
-    long_timer_t start;
-    next  = (count == '0) ? '0 : count - long_timer_t'(1);
-    start = (limit == '0) ? '0 : limit - long_timer_t'(1);
-    if (load && start > next) next = start;
-    return next;
-  endfunction
-
   // ---------------------------------------------------------------------------
   // Commands of this cycle
   // ---------------------------------------------------------------------------
@@ -137,6 +117,48 @@ module cpt_mcs_bank
   // Per-bank timers
   // ---------------------------------------------------------------------------
 
+  // Timers load at an issue with the larger of their remainder and the new
+  // limit. The issue arrives late in the cycle from the picker's stage 2, so
+  // every candidate next value, and whether it would allow a command in the
+  // next cycle, is formed from the registers alone, and the issue only
+  // selects among them.
+
+  // Count down by one
+  function automatic timer_t dec(timer_t count);
+    return (count == '0) ? '0 : count - timer_t'(1);
+  endfunction
+
+  // Remainder after a load with this limit
+  function automatic timer_t after_load(timer_t count, timer_t limit);
+    timer_t start;
+    start = (limit == '0) ? '0 : limit - timer_t'(1);
+    return (start > dec(count)) ? start : dec(count);
+  endfunction
+
+  // A counter at 1 in cycle t+1 reaches 0 in t+2, so the command is legal then
+  function automatic logic soon(timer_t count);
+    return count <= timer_t'(1);
+  endfunction
+
+  // soon() of the counter one cycle on, and of a limit just loaded
+  function automatic logic soon_dec(timer_t count);
+    return count <= timer_t'(2);
+  endfunction
+
+  function automatic logic short_limit(timer_t limit);
+    return limit <= timer_t'(2);
+  endfunction
+
+  function automatic long_timer_t long_after_load(long_timer_t count, logic load,
+                                                  long_timer_t limit);
+    long_timer_t next;
+    long_timer_t start;
+    next  = (count == '0) ? '0 : count - long_timer_t'(1);
+    start = (limit == '0) ? '0 : limit - long_timer_t'(1);
+    if (load && start > next) next = start;
+    return next;
+  endfunction
+
   // act: tRC from ACT, tRP from PRE or PREA
   // pre: tRAS from ACT, tRTP from RD, tWR from WR
   // rcd: tRCD from ACT to a column command
@@ -148,45 +170,54 @@ module cpt_mcs_bank
   timer_t [NumBanks-1:0] rcd_timer_d;
   age_t   [NumBanks-1:0] age_q;
   age_t   [NumBanks-1:0] age_d;
+  logic   [NumBanks-1:0] act_soon_d;
+  logic   [NumBanks-1:0] pre_soon_d;
+  logic   [NumBanks-1:0] rcd_soon_d;
+  logic   [NumBanks-1:0] idle_d;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_timer
     logic act_here;
     logic pre_here;
-    logic col_here;
+    logic rd_here;
+    logic wr_here;
+    logic touch;
+    age_t age_up;
 
     assign act_here = issue_act && row_issue_i.bank == bank_t'(bank);
     assign pre_here = (issue_pre && row_issue_i.bank == bank_t'(bank)) || issue_prea;
-    assign col_here = col_issue_i.valid && col_issue_i.bank == bank_t'(bank);
+    assign rd_here  = issue_rd && col_issue_i.bank == bank_t'(bank);
+    assign wr_here  = issue_wr && col_issue_i.bank == bank_t'(bank);
+    assign touch    = act_here || rd_here || wr_here;
 
     always_comb begin
-      timer_t act_limit;
-      timer_t pre_limit;
+      act_timer_d[bank] = dec(act_timer_q[bank]);
+      if (act_here) act_timer_d[bank] = after_load(act_timer_q[bank], timer_t'(cfg_i.t_rc));
+      if (pre_here) act_timer_d[bank] = after_load(act_timer_q[bank], timer_t'(cfg_i.t_rp));
 
-      act_limit = act_here ? timer_t'(cfg_i.t_rc) : timer_t'(cfg_i.t_rp);
-      act_timer_d[bank] = timer_next(act_timer_q[bank], act_here || pre_here, act_limit);
+      pre_timer_d[bank] = dec(pre_timer_q[bank]);
+      if (act_here) pre_timer_d[bank] = after_load(pre_timer_q[bank], timer_t'(cfg_i.t_ras));
+      if (rd_here) pre_timer_d[bank] = after_load(pre_timer_q[bank], timer_t'(cfg_i.t_rtp));
+      if (wr_here) pre_timer_d[bank] = after_load(pre_timer_q[bank], timer_t'(cfg_i.t_wr));
 
-      if (act_here) begin
-        pre_limit = timer_t'(cfg_i.t_ras);
-      end else if (col_issue_i.write) begin
-        pre_limit = timer_t'(cfg_i.t_wr);
-      end else begin
-        pre_limit = timer_t'(cfg_i.t_rtp);
-      end
-      pre_timer_d[bank] = timer_next(pre_timer_q[bank], act_here || col_here, pre_limit);
-
-      rcd_timer_d[bank] = timer_next(rcd_timer_q[bank], act_here, timer_t'(cfg_i.t_rcd));
+      rcd_timer_d[bank] = act_here ? after_load(rcd_timer_q[bank], timer_t'(cfg_i.t_rcd))
+                                   : dec(rcd_timer_q[bank]);
     end
+
+    assign act_soon_d[bank] = soon_dec(act_timer_q[bank])
+                            && !(act_here && !short_limit(timer_t'(cfg_i.t_rc)))
+                            && !(pre_here && !short_limit(timer_t'(cfg_i.t_rp)));
+    assign pre_soon_d[bank] = soon_dec(pre_timer_q[bank])
+                            && !(act_here && !short_limit(timer_t'(cfg_i.t_ras)))
+                            && !(rd_here && !short_limit(timer_t'(cfg_i.t_rtp)))
+                            && !(wr_here && !short_limit(timer_t'(cfg_i.t_wr)));
+    assign rcd_soon_d[bank] = soon_dec(rcd_timer_q[bank])
+                            && !(act_here && !short_limit(timer_t'(cfg_i.t_rcd)));
 
     // Cycles since the last ACT or column command, saturating
-    always_comb begin
-      if (act_here || col_here) begin
-        age_d[bank] = age_t'(1);
-      end else if (age_q[bank] == '1) begin
-        age_d[bank] = age_q[bank];
-      end else begin
-        age_d[bank] = age_q[bank] + age_t'(1);
-      end
-    end
+    assign age_up = (age_q[bank] == '1) ? age_q[bank] : age_q[bank] + age_t'(1);
+    assign age_d[bank] = touch ? age_t'(1) : age_up;
+    assign idle_d[bank] = open_d[bank] && (touch ? age_t'(1) >= cfg_i.page_idle
+                                                 : age_up >= cfg_i.page_idle);
   end
 
   // ---------------------------------------------------------------------------
@@ -201,16 +232,21 @@ module cpt_mcs_bank
   timer_t [NumBankGroups-1:0] wr_timer_d;
   timer_t [NumBankGroups-1:0] rrd_l_timer_q;
   timer_t [NumBankGroups-1:0] rrd_l_timer_d;
+  logic   [NumBankGroups-1:0] rd_soon_d;
+  logic   [NumBankGroups-1:0] wr_soon_d;
+  logic   [NumBankGroups-1:0] rrd_l_soon_d;
 
   for (genvar group = 0; group < NumBankGroups; group++) begin : g_group_timer
-    logic same_group;
+    logic   same_group;
+    logic   act_group;
+    timer_t rd_limit;
+    timer_t wr_limit;
 
     assign same_group = col_group == group_t'(group);
+    assign act_group  = issue_act && row_group == group_t'(group);
 
+    // The limits are chosen by the kind and group of the column command
     always_comb begin
-      timer_t rd_limit;
-      timer_t wr_limit;
-
       if (issue_wr) begin
         rd_limit = same_group ? timer_t'(cfg_i.t_wtr_l) : timer_t'(cfg_i.t_wtr_s);
         wr_limit = same_group ? timer_t'(cfg_i.t_ccd_l) : timer_t'(cfg_i.t_ccd_s);
@@ -218,28 +254,42 @@ module cpt_mcs_bank
         rd_limit = same_group ? timer_t'(cfg_i.t_ccd_l) : timer_t'(cfg_i.t_ccd_s);
         wr_limit = timer_t'(cfg_i.t_rtw);
       end
-      rd_timer_d[group] = timer_next(rd_timer_q[group], col_issue_i.valid, rd_limit);
-      wr_timer_d[group] = timer_next(wr_timer_q[group], col_issue_i.valid, wr_limit);
-      rrd_l_timer_d[group] = timer_next(
-          rrd_l_timer_q[group], issue_act && row_group == group_t'(group), timer_t'(cfg_i.t_rrd_l));
+      rd_timer_d[group] = col_issue_i.valid ? after_load(rd_timer_q[group], rd_limit)
+                                            : dec(rd_timer_q[group]);
+      wr_timer_d[group] = col_issue_i.valid ? after_load(wr_timer_q[group], wr_limit)
+                                            : dec(wr_timer_q[group]);
+      rrd_l_timer_d[group] = act_group ? after_load(rrd_l_timer_q[group], timer_t'(cfg_i.t_rrd_l))
+                                       : dec(rrd_l_timer_q[group]);
     end
+
+    assign rd_soon_d[group] = soon_dec(rd_timer_q[group]) && !(col_issue_i.valid && !short_limit(rd_limit));
+    assign wr_soon_d[group] = soon_dec(wr_timer_q[group]) && !(col_issue_i.valid && !short_limit(wr_limit));
+    assign rrd_l_soon_d[group] = soon_dec(rrd_l_timer_q[group])
+                               && !(act_group && !short_limit(timer_t'(cfg_i.t_rrd_l)));
   end
 
   // Four-activate window: the last four ACTs, newest first
   timer_t [FawDepth-1:0] faw_timer_q;
   timer_t [FawDepth-1:0] faw_timer_d;
+  logic                  faw_oldest_soon_d;
+  logic                  faw_third_soon_d;
 
   always_comb begin
     for (int unsigned slot = 0; slot < FawDepth; slot++) begin
-      faw_timer_d[slot] = timer_next(faw_timer_q[slot], 1'b0, '0);
+      faw_timer_d[slot] = dec(faw_timer_q[slot]);
     end
     if (issue_act) begin
       for (int unsigned slot = FawDepth - 1; slot > 0; slot--) begin
-        faw_timer_d[slot] = faw_timer_d[slot-1];
+        faw_timer_d[slot] = dec(faw_timer_q[slot-1]);
       end
-      faw_timer_d[0] = timer_next('0, 1'b1, timer_t'(cfg_i.t_faw));
+      faw_timer_d[0] = after_load('0, timer_t'(cfg_i.t_faw));
     end
   end
+
+  assign faw_oldest_soon_d = issue_act ? soon_dec(faw_timer_q[FawDepth-2])
+                                       : soon_dec(faw_timer_q[FawDepth-1]);
+  assign faw_third_soon_d = issue_act ? soon_dec(faw_timer_q[FawDepth-3])
+                                      : soon_dec(faw_timer_q[FawDepth-2]);
 
   timer_t      rrd_s_timer_q;
   timer_t      rrd_s_timer_d;
@@ -251,14 +301,19 @@ module cpt_mcs_bank
   timer_t      mrd_timer_d;
   long_timer_t dead_timer_q;
   long_timer_t dead_timer_d;
+  logic        rrd_s_soon_d;
+  logic        rp_soon_d;
+  logic        mod_soon_d;
+  logic        mrd_soon_d;
+  logic        dead_soon_d;
+  long_timer_t dead_limit;
 
   always_comb begin
-    long_timer_t dead_limit;
-
-    rrd_s_timer_d = timer_next(rrd_s_timer_q, issue_act, timer_t'(cfg_i.t_rrd_s));
-    rp_timer_d    = timer_next(rp_timer_q, issue_pre || issue_prea, timer_t'(cfg_i.t_rp));
-    mod_timer_d   = timer_next(mod_timer_q, issue_mrs, timer_t'(cfg_i.t_mod));
-    mrd_timer_d   = timer_next(mrd_timer_q, issue_mrs, timer_t'(cfg_i.t_mrd));
+    rrd_s_timer_d = issue_act ? after_load(rrd_s_timer_q, timer_t'(cfg_i.t_rrd_s)) : dec(rrd_s_timer_q);
+    rp_timer_d = (issue_pre || issue_prea) ? after_load(rp_timer_q, timer_t'(cfg_i.t_rp))
+                                           : dec(rp_timer_q);
+    mod_timer_d = issue_mrs ? after_load(mod_timer_q, timer_t'(cfg_i.t_mod)) : dec(mod_timer_q);
+    mrd_timer_d = issue_mrs ? after_load(mrd_timer_q, timer_t'(cfg_i.t_mrd)) : dec(mrd_timer_q);
 
     // REF and ZQ block every command
     if (issue_zqcs) begin
@@ -268,8 +323,17 @@ module cpt_mcs_bank
     end else begin
       dead_limit = long_timer_t'(cfg_i.t_rfc);
     end
-    dead_timer_d = long_timer_next(dead_timer_q, issue_ref || issue_zqcs || issue_zqcl, dead_limit);
+    dead_timer_d = long_after_load(dead_timer_q, issue_ref || issue_zqcs || issue_zqcl, dead_limit);
   end
+
+  assign rrd_s_soon_d = soon_dec(rrd_s_timer_q) && !(issue_act && !short_limit(timer_t'(cfg_i.t_rrd_s)));
+  assign rp_soon_d = soon_dec(rp_timer_q) && !((issue_pre || issue_prea) && !short_limit(timer_t'(cfg_i.t_rp)));
+  assign mod_soon_d = soon_dec(mod_timer_q) && !(issue_mrs && !short_limit(timer_t'(cfg_i.t_mod)));
+  assign mrd_soon_d = soon_dec(mrd_timer_q) && !(issue_mrs && !short_limit(timer_t'(cfg_i.t_mrd)));
+  assign dead_soon_d = dead_timer_q <= long_timer_t'(2)
+                     && !(issue_ref && cfg_i.t_rfc > 10'd2)
+                     && !(issue_zqcs && cfg_i.t_zqcs > 7'd2)
+                     && !(issue_zqcl && cfg_i.t_zqcl > 10'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,11 +371,6 @@ module cpt_mcs_bank
   // Ready flags for the next cycle
   // ---------------------------------------------------------------------------
 
-  // A counter at 1 in cycle t+1 reaches 0 in t+2, so the command is legal then
-  function automatic logic soon(timer_t count);
-    return count <= timer_t'(1);
-  endfunction
-
   logic                     all_closed_d;
   logic                     rank_act_d;
   logic                     rank_busy_d;
@@ -319,7 +378,6 @@ module cpt_mcs_bank
   logic [     NumBanks-1:0] pre_ok_d;
   logic [     NumBanks-1:0] rd_ok_d;
   logic [     NumBanks-1:0] wr_ok_d;
-  logic [     NumBanks-1:0] idle_d;
   logic [     NumBanks-1:0] prea_bank_d;
   logic [     NumBanks-1:0] bank_quiet_d;
   logic [NumBankGroups-1:0] group_quiet_d;
@@ -333,63 +391,37 @@ module cpt_mcs_bank
   assign all_closed_d = open_d == '0;
 
   // Nothing from REF, ZQ or MRS still pending
-  assign rank_busy_d  = !(dead_timer_d <= long_timer_t'(1) && soon(mod_timer_d));
-  assign rank_act_d   = !rank_busy_d && soon(rrd_s_timer_d) && soon(faw_timer_d[FawDepth-1]);
+  assign rank_busy_d  = !(dead_soon_d && mod_soon_d);
+  assign rank_act_d   = !rank_busy_d && rrd_s_soon_d && faw_oldest_soon_d;
 
   for (genvar bank = 0; bank < NumBanks; bank++) begin : g_bank_ok
     localparam group_t Group = group_t'(bank / BanksPerGroup);
 
-    assign act_ok_d[bank] = !open_d[bank] && !unknown_d && rank_act_d && soon(
-        act_timer_d[bank]
-    ) && soon(
-        rrd_l_timer_d[Group]
-    );
-    assign pre_ok_d[bank] = open_d[bank] && !rank_busy_d && soon(pre_timer_d[bank]);
-    assign rd_ok_d[bank] = open_d[bank] && soon(rcd_timer_d[bank]) && soon(rd_timer_d[Group]);
-    assign wr_ok_d[bank] = open_d[bank] && soon(rcd_timer_d[bank]) && soon(wr_timer_d[Group]);
-    assign idle_d[bank] = open_d[bank] && age_d[bank] >= cfg_i.page_idle;
-    assign prea_bank_d[bank] = !open_d[bank] || soon(pre_timer_d[bank]);
-    assign bank_quiet_d[bank] = soon(
-        act_timer_d[bank]
-    ) && soon(
-        pre_timer_d[bank]
-    ) && soon(
-        rcd_timer_d[bank]
-    );
+    assign act_ok_d[bank] = !open_d[bank] && !unknown_d && rank_act_d && act_soon_d[bank]
+                          && rrd_l_soon_d[Group];
+    assign pre_ok_d[bank] = open_d[bank] && !rank_busy_d && pre_soon_d[bank];
+    assign rd_ok_d[bank] = open_d[bank] && rcd_soon_d[bank] && rd_soon_d[Group];
+    assign wr_ok_d[bank] = open_d[bank] && rcd_soon_d[bank] && wr_soon_d[Group];
+    assign prea_bank_d[bank] = !open_d[bank] || pre_soon_d[bank];
+    assign bank_quiet_d[bank] = act_soon_d[bank] && pre_soon_d[bank] && rcd_soon_d[bank];
   end
 
   for (genvar group = 0; group < NumBankGroups; group++) begin : g_group_ok
-    assign group_quiet_d[group] = soon(
-        rd_timer_d[group]
-    ) && soon(
-        wr_timer_d[group]
-    ) && soon(
-        rrd_l_timer_d[group]
-    );
+    assign group_quiet_d[group] = rd_soon_d[group] && wr_soon_d[group] && rrd_l_soon_d[group];
   end
 
   assign prea_ok_d = !rank_busy_d && (&prea_bank_d);
-  assign ref_ok_d = all_closed_d && !unknown_d && !rank_busy_d && soon(rp_timer_d);
+  assign ref_ok_d = all_closed_d && !unknown_d && !rank_busy_d && rp_soon_d;
   assign zq_ok_d = ref_ok_d;
-  assign mrs_ok_d = all_closed_d && !unknown_d && soon(
-      rp_timer_d
-  ) && soon(
-      mrd_timer_d
-  ) && dead_timer_d <= long_timer_t'(1);
+  assign mrs_ok_d = all_closed_d && !unknown_d && rp_soon_d && mrd_soon_d && dead_soon_d;
 
   // The PHY may start with any command, so every timer must have run out
-  assign quiet_d = all_closed_d && !rank_busy_d && soon(
-      rp_timer_d
-  ) && soon(
-      mrd_timer_d
-  ) && soon(
-      rrd_s_timer_d
-  ) && soon(
-      faw_timer_d[FawDepth-1]
-  ) && (&bank_quiet_d) && (&group_quiet_d);
+  assign quiet_d = all_closed_d && !rank_busy_d && rp_soon_d && mrd_soon_d && rrd_s_soon_d
+                 && faw_oldest_soon_d && (&bank_quiet_d) && (&group_quiet_d);
 
   // An ACT in this cycle would make the third newest the fourth in the window
-  assign faw_last_d = !soon(faw_timer_d[FawDepth-2]);
+  assign faw_last_d = !faw_third_soon_d;
+
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -397,8 +397,10 @@ module cpt_mcs_queue
       aged_q     <= valid_d & ~alloc_vec & (aged_q | age_hit);
       urgent_q   <= valid_d & ~alloc_vec & (aged_q | age_hit | waited);
       kind_q     <= kind_d;
-      wq_count_q <= count_ones(valid_d[NumEntries-1:RdEntries]);
-      rq_count_q <= count_ones(valid_d[RdEntries-1:0]);
+      // Counted from the registered state, a cycle behind, to keep the
+      // picker's late issue out of the adder tree
+      wq_count_q <= count_ones(valid_q[NumEntries-1:RdEntries]);
+      rq_count_q <= count_ones(valid_q[RdEntries-1:0]);
     end
   end
 

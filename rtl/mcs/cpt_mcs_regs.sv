@@ -376,6 +376,18 @@ module cpt_mcs_regs
     endcase
   end
 
+  // Event pulses are registered once here: some come straight from the
+  // picker's issue late in the cycle, and the counters behind them are wide
+  events_t events_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= events_i;
+    end
+  end
+
   // ---------------------------------------------------------------------------
   // APB transfer: decode in setup, complete in access
   // ---------------------------------------------------------------------------
@@ -553,17 +565,17 @@ module cpt_mcs_regs
 
   always_comb begin
     irq_cause                 = '0;
-    irq_cause[IrqDecodeErr]   = events_i.decode_err;
-    irq_cause[IrqEccCorr]     = events_i.ecc_ce;
-    irq_cause[IrqEccUncorr]   = events_i.ecc_ue;
-    irq_cause[IrqPoison]      = events_i.poison;
-    irq_cause[IrqRdTimeout]   = events_i.rd_timeout;
-    irq_cause[IrqRdSpurious]  = events_i.rd_spurious;
-    irq_cause[IrqRefreshLate] = events_i.refresh_late;
-    irq_cause[IrqWinLimit]    = events_i.win_limit;
-    irq_cause[IrqCmdqDone]    = events_i.cmdq_done;
+    irq_cause[IrqDecodeErr]   = events_q.decode_err;
+    irq_cause[IrqEccCorr]     = events_q.ecc_ce;
+    irq_cause[IrqEccUncorr]   = events_q.ecc_ue;
+    irq_cause[IrqPoison]      = events_q.poison;
+    irq_cause[IrqRdTimeout]   = events_q.rd_timeout;
+    irq_cause[IrqRdSpurious]  = events_q.rd_spurious;
+    irq_cause[IrqRefreshLate] = events_q.refresh_late;
+    irq_cause[IrqWinLimit]    = events_q.win_limit;
+    irq_cause[IrqCmdqDone]    = events_q.cmdq_done;
     irq_cause[IrqCmdqErr]     = push_refused;
-    irq_cause[IrqScrubPass]   = events_i.scrub_pass;
+    irq_cause[IrqScrubPass]   = events_q.scrub_pass;
   end
 
   // A cause in the cycle of its W1C clear keeps the bit set
@@ -594,20 +606,20 @@ module cpt_mcs_regs
   // Lost and spurious bursts are separate read path errors, so both count
   always_comb begin
     perf_inc                   = '0;
-    perf_inc[PerfReads]        = PerfIncW'(events_i.read_accepted);
-    perf_inc[PerfWrites]       = PerfIncW'(events_i.write_accepted);
-    perf_inc[PerfForwards]     = PerfIncW'(events_i.forward);
-    perf_inc[PerfRowHits]      = PerfIncW'(events_i.row_hit);
-    perf_inc[PerfRowMisses]    = PerfIncW'(events_i.row_miss);
-    perf_inc[PerfRowConflicts] = PerfIncW'(events_i.row_conflict);
-    perf_inc[PerfRefCount]     = PerfIncW'(events_i.refresh);
-    perf_inc[PerfRefTicks]     = PerfIncW'(events_i.ref_tick);
-    perf_inc[PerfWindows]      = PerfIncW'(events_i.window);
-    perf_inc[PerfDecodeErrors] = PerfIncW'(events_i.decode_err);
-    perf_inc[PerfRefLate]      = PerfIncW'(events_i.refresh_late);
-    perf_inc[PerfRdTimeouts]   = PerfIncW'(events_i.rd_timeout) + PerfIncW'(events_i.rd_spurious);
-    perf_inc[PerfScrubs]       = PerfIncW'(events_i.scrub);
-    perf_inc[PerfPoisoned]     = PerfIncW'(events_i.poison);
+    perf_inc[PerfReads]        = PerfIncW'(events_q.read_accepted);
+    perf_inc[PerfWrites]       = PerfIncW'(events_q.write_accepted);
+    perf_inc[PerfForwards]     = PerfIncW'(events_q.forward);
+    perf_inc[PerfRowHits]      = PerfIncW'(events_q.row_hit);
+    perf_inc[PerfRowMisses]    = PerfIncW'(events_q.row_miss);
+    perf_inc[PerfRowConflicts] = PerfIncW'(events_q.row_conflict);
+    perf_inc[PerfRefCount]     = PerfIncW'(events_q.refresh);
+    perf_inc[PerfRefTicks]     = PerfIncW'(events_q.ref_tick);
+    perf_inc[PerfWindows]      = PerfIncW'(events_q.window);
+    perf_inc[PerfDecodeErrors] = PerfIncW'(events_q.decode_err);
+    perf_inc[PerfRefLate]      = PerfIncW'(events_q.refresh_late);
+    perf_inc[PerfRdTimeouts]   = PerfIncW'(events_q.rd_timeout) + PerfIncW'(events_q.rd_spurious);
+    perf_inc[PerfScrubs]       = PerfIncW'(events_q.scrub);
+    perf_inc[PerfPoisoned]     = PerfIncW'(events_q.poison);
   end
 
   for (genvar index = 0; index < NumPerf; index++) begin : g_perf

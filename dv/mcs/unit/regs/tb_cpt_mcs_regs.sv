@@ -239,12 +239,16 @@ module tb_cpt_mcs_regs;
     return offset[1:0] == 2'b00 && row_of(offset) >= 0;
   endfunction
 
+  // The block registers its event inputs once, so they count a cycle later
+  events_t events_m = '0;
+
   always @(posedge clk) begin
     logic access;
     logic write_ok;
     logic push_refused;
     logic inj_written;
     int row;
+    if (!rst_n) events_m = '0;
     if (rst_n) begin
       access = psel && penable;
       row = row_of(paddr);
@@ -256,13 +260,13 @@ module tb_cpt_mcs_regs;
       // Interrupts: the registered OR reads the state before this edge
       model_irq = |(model_irq_status & model_rw[RegIrqEnable][10:0]);
       if (write_ok && paddr == RegIrqStatus) model_irq_status &= ~pwdata[10:0];
-      model_irq_status |= cause_of(events, push_refused);
+      model_irq_status |= cause_of(events_m, push_refused);
 
       // Counters
       for (int index = 0; index < NumPerf; index++) begin
         longint sum;
         if (write_ok && paddr == RegPerfClear) model_count[index] = '0;
-        sum = longint'(model_count[index]) + increment_of(events, index);
+        sum = longint'(model_count[index]) + increment_of(events_m, index);
         model_count[index] = sum > 64'hFFFF_FFFF ? 32'hFFFF_FFFF : sum[31:0];
       end
 
@@ -271,6 +275,7 @@ module tb_cpt_mcs_regs;
       if (write_ok && table_rows[row].access == AccRw) begin
         model_rw[paddr] = pwdata & table_rows[row].mask;
       end
+      events_m = events;
     end
   end
 
