@@ -306,7 +306,13 @@ module cpt_mcs_bank
   logic        mod_soon_d;
   logic        mrd_soon_d;
   logic        dead_soon_d;
-  long_timer_t dead_limit;
+  long_timer_t dead_after_ref;
+  long_timer_t dead_after_zqcs;
+  long_timer_t dead_after_zqcl;
+
+  assign dead_after_ref  = long_after_load(dead_timer_q, 1'b1, long_timer_t'(cfg_i.t_rfc));
+  assign dead_after_zqcs = long_after_load(dead_timer_q, 1'b1, long_timer_t'(cfg_i.t_zqcs));
+  assign dead_after_zqcl = long_after_load(dead_timer_q, 1'b1, long_timer_t'(cfg_i.t_zqcl));
 
   always_comb begin
     rrd_s_timer_d = issue_act ? after_load(rrd_s_timer_q, timer_t'(cfg_i.t_rrd_s)) : dec(rrd_s_timer_q);
@@ -316,14 +322,10 @@ module cpt_mcs_bank
     mrd_timer_d = issue_mrs ? after_load(mrd_timer_q, timer_t'(cfg_i.t_mrd)) : dec(mrd_timer_q);
 
     // REF and ZQ block every command
-    if (issue_zqcs) begin
-      dead_limit = long_timer_t'(cfg_i.t_zqcs);
-    end else if (issue_zqcl) begin
-      dead_limit = long_timer_t'(cfg_i.t_zqcl);
-    end else begin
-      dead_limit = long_timer_t'(cfg_i.t_rfc);
-    end
-    dead_timer_d = long_after_load(dead_timer_q, issue_ref || issue_zqcs || issue_zqcl, dead_limit);
+    dead_timer_d = long_after_load(dead_timer_q, 1'b0, '0);
+    if (issue_ref) dead_timer_d = dead_after_ref;
+    if (issue_zqcs) dead_timer_d = dead_after_zqcs;
+    if (issue_zqcl) dead_timer_d = dead_after_zqcl;
   end
 
   assign rrd_s_soon_d = soon_dec(rrd_s_timer_q) && !(issue_act && !short_limit(timer_t'(cfg_i.t_rrd_s)));
