@@ -20,7 +20,11 @@ TOP_FLIST := rtl/cpt_top.f
 # The four shipped builds: PatchEnable EccEnable
 BUILDS := 1_1 0_1 1_0 0_0
 
-.PHONY: all ucode lint elab test unit top coverage formal mutants synth pnr equiv gls clean
+# The scheduler, a block of its own with one build
+MCS_FLIST := rtl/mcs/cpt_mcs_top.f
+MCS_TESTLISTS := dv/mcs/unit/testlist dv/mcs/testlist
+
+.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr equiv equiv-diff gls clean
 
 all: lint test elab
 
@@ -30,7 +34,7 @@ ucode:
 	$(PYTHON) ucode/cpt_asm.py patches dv/tests/cases --rom $(UCODE_OUT)/rom.sym --out $(UCODE_OUT)
 	$(PYTHON) dv/fault/gen_programs.py --out $(UCODE_OUT)/fault
 
-lint:
+lint: lint-mcs
 	@mkdir -p $(BUILD)
 	@set -e; for b in $(BUILDS); do \
 	  echo "lint build $$b (PatchEnable_EccEnable)"; \
@@ -39,7 +43,7 @@ lint:
 	  grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/slang_$$b.log || { cat $(BUILD)/slang_$$b.log; exit 1; }; \
 	done
 
-elab:
+elab: elab-mcs
 	@mkdir -p $(BUILD)/elab
 	@set -e; for b in $(BUILDS); do \
 	  echo "elab build $$b (PatchEnable_EccEnable)"; \
@@ -49,7 +53,43 @@ elab:
 test: ucode
 	@mkdir -p $(BUILD)
 	$(PYTHON) -m unittest discover -s ucode/tests -t . 2>&1 | tee $(BUILD)/ucode_tests.log; test $${PIPESTATUS[0]} -eq 0
-	$(PYTHON) dv/run_tests.py dv/unit/testlist dv/tests/testlist
+	$(PYTHON) dv/run_tests.py dv/unit/testlist dv/tests/testlist $(MCS_TESTLISTS)
+
+# Scheduler lint, synthesis lint and tests
+lint-mcs:
+	@mkdir -p $(BUILD)
+	@echo "lint scheduler"
+	@verilator --lint-only -Wall -f $(MCS_FLIST) rtl/mcs/lint/waivers.vlt --top-module cpt_mcs_top
+	@slang -f $(MCS_FLIST) --top cpt_mcs_top --error-limit=50 > $(BUILD)/slang_mcs.log 2>&1 || { cat $(BUILD)/slang_mcs.log; exit 1; }
+	@grep -q "Build succeeded: 0 errors, 0 warnings" $(BUILD)/slang_mcs.log || { cat $(BUILD)/slang_mcs.log; exit 1; }
+
+elab-mcs:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab scheduler"
+	@$(ELAB_LINT) --top cpt_mcs_top -f $(MCS_FLIST) > $(BUILD)/elab/elab_mcs.log 2>&1 || { cat $(BUILD)/elab/elab_mcs.log; exit 1; }
+
+test-mcs:
+	@mkdir -p $(BUILD)
+	$(PYTHON) dv/run_tests.py $(MCS_TESTLISTS) --out $(BUILD)/test_mcs
+
+# Murphi models of the scheduler's ordering rules, outside CI. Each model is
+# compiled to C and must end with no error and no deadlock within five minutes.
+MODEL_OUT = $(BUILD)/model
+
+model:
+	@command -v rumur >/dev/null || { apt-get update && apt-get install -y rumur; }
+	@command -v rumur >/dev/null || { echo "model: rumur is not installed"; exit 2; }
+	@mkdir -p $(MODEL_OUT)
+	@set -e; for m in model/mcs/*.m; do \
+	  name=$$(basename $$m .m); \
+	  echo "model $$name"; \
+	  rumur $$m --output $(MODEL_OUT)/$$name.c; \
+	  gcc -O2 -mcx16 -o $(MODEL_OUT)/$$name $(MODEL_OUT)/$$name.c -lpthread; \
+	  start=$$(date +%s); \
+	  timeout 300 $(MODEL_OUT)/$$name > $(MODEL_OUT)/$$name.log 2>&1 || { tail -30 $(MODEL_OUT)/$$name.log; echo "model $$name: failed or ran past five minutes"; exit 1; }; \
+	  grep -q "No error found" $(MODEL_OUT)/$$name.log || { tail -30 $(MODEL_OUT)/$$name.log; echo "model $$name: no clean verdict"; exit 1; }; \
+	  echo "model $$name: $$(grep -E 'states? (explored|covered)|distinct states' $(MODEL_OUT)/$$name.log | head -1), $$(( $$(date +%s) - start )) s"; \
+	done
 
 unit: ucode
 	$(PYTHON) dv/run_tests.py dv/unit/testlist
@@ -70,6 +110,8 @@ formal:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mcs/mutants/mutants.tsv --units dv/mcs/mutants/ci_units \
+	  --waivers dv/mcs/mutants/waivers --out $(CURDIR)/$(BUILD)/mutants_mcs
 
 # Synthesis of the full-size build at the ASAP7 slow corner, then static
 # timing of its netlist: setup at the slow corner, hold at the fast one
@@ -92,14 +134,38 @@ synth:
 	@cd $(SYNTH_OUT) && rm -rf stages cpt_top.v registers.tsv summary.txt *.rpt *.log *.json
 	@echo "synthesis: log in $(SYNTH_OUT)/synth.log"
 	@SYNTH_OUT=$(SYNTH_OUT) SYNTH_LIBS="$(call asap7_libs,SS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYNTH_TOP=cpt_top SYNTH_FLIST=rtl/cpt_top.f SYNTH_DEFINE=CPT_ASAP7_MACROS \
+	  SYNTH_RESETS="phy_rst_ni rst_ni" SYNTH_PORT_PATHS="dfi_mc_cmd_i* dfi_phy_cmd_o*" \
 	  SYNTH_SDC=syn/cpt_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
 	  SYNTH_PARAMS="PatchEnable=1 EccEnable=1" \
 	  $(SYNTH_RUN) > $(SYNTH_OUT)/synth.log 2>&1 || { tail -20 $(SYNTH_OUT)/synth.log; exit 2; }
 	@echo "static timing: log in $(SYNTH_OUT)/sta.log"
-	@STA_NETLIST=$(SYNTH_OUT)/cpt_top.v STA_SDC=syn/cpt_top.sdc STA_OUT=$(SYNTH_OUT) \
+	@STA_TOP=cpt_top STA_NETLIST=$(SYNTH_OUT)/cpt_top.v STA_SDC=syn/cpt_top.sdc STA_OUT=$(SYNTH_OUT) \
 	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" \
 	  $(STA_RUN) syn/sta_check.tcl > $(SYNTH_OUT)/sta.log 2>&1 || { tail -20 $(SYNTH_OUT)/sta.log; exit 2; }
 	$(PYTHON) syn/synth_report.py $(SYNTH_OUT) | tee $(SYNTH_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
+# The scheduler on its own, with the response array on fakeregfile macros
+MCS_SYNTH_OUT = $(BUILD)/synth_mcs
+mcs_libs = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_,$(subst %,$(1),$(ASAP7_CELL_LIBS))) \
+           $(ASAP7_LIB_DIR)/fakeregfile_32x46.lib
+
+synth-mcs:
+	@test -d "$(ASAP7_LIB_DIR)" || { echo "synth-mcs: no ASAP7 libraries in '$(ASAP7_LIB_DIR)'"; exit 2; }
+	@mkdir -p $(MCS_SYNTH_OUT)
+	@cd $(MCS_SYNTH_OUT) && rm -rf stages cpt_mcs_top.v registers.tsv summary.txt *.rpt *.log *.json
+	@echo "synthesis: log in $(MCS_SYNTH_OUT)/synth.log"
+	@SYNTH_OUT=$(MCS_SYNTH_OUT) SYNTH_LIBS="$(call mcs_libs,SS)" SYNTH_DONT_USE="$(SYNTH_DONT_USE)" \
+	  SYNTH_TOP=cpt_mcs_top SYNTH_FLIST=$(MCS_FLIST) SYNTH_DEFINE=CPT_MCS_ASAP7_MACROS \
+	  SYNTH_RESETS="rst_ni" SYNTH_PORT_PATHS="" \
+	  SYNTH_SDC=syn/mcs/cpt_mcs_top.sdc SYNTH_THREADS=$(SYNTH_THREADS) SYNTH_EFFORT=$(SYNTH_EFFORT) \
+	  SYNTH_PARAMS="none" \
+	  $(SYNTH_RUN) > $(MCS_SYNTH_OUT)/synth.log 2>&1 || { tail -20 $(MCS_SYNTH_OUT)/synth.log; exit 2; }
+	@echo "static timing: log in $(MCS_SYNTH_OUT)/sta.log"
+	@STA_TOP=cpt_mcs_top STA_NETLIST=$(MCS_SYNTH_OUT)/cpt_mcs_top.v STA_SDC=syn/mcs/cpt_mcs_top.sdc \
+	  STA_OUT=$(MCS_SYNTH_OUT) STA_WC_LIBS="$(call mcs_libs,SS)" STA_BC_LIBS="$(call mcs_libs,FF)" \
+	  $(STA_RUN) syn/sta_check.tcl > $(MCS_SYNTH_OUT)/sta.log 2>&1 || { tail -20 $(MCS_SYNTH_OUT)/sta.log; exit 2; }
+	$(PYTHON) syn/synth_report.py $(MCS_SYNTH_OUT) --port-path none | tee $(MCS_SYNTH_OUT)/summary.txt; exit $${PIPESTATUS[0]}
 
 # Layout of the synthesized netlist with the stock flow, from syn/config.mk.
 # The flow's netlist and SDC are taken as made, so that make does not rerun
@@ -132,6 +198,12 @@ equiv:
 	@$(EQUIV_RUN) $(SYNTH_OUT)/cpt_top.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/synth $(call asap7_libs,SS)
 	@echo "equivalence: routed netlist"
 	@$(EQUIV_RUN) $(PNR_RESULTS)/6_final.v $(SYNTH_OUT)/stages $(EQUIV_OUT)/routed $(call asap7_libs,SS)
+
+# Negative check of the equivalence flow: a copy of the synthesized netlist
+# with one gate changed must be found different
+equiv-diff:
+	@test -f $(SYNTH_OUT)/cpt_top.v || { echo "equiv-diff: no netlist in $(SYNTH_OUT), run make synth"; exit 2; }
+	@$(EQUIV_DIFF_RUN) $(SYNTH_OUT)/cpt_top.v $(SYNTH_OUT)/stages $(BUILD)/equiv_diff $(call asap7_libs,SS)
 
 # Gate-level runs of the synthesized netlist from X, under the RTL's port
 # names through dv/gls/cpt_top.sv. GLS_NETLIST can name the routed netlist.

@@ -39,7 +39,7 @@ def main():
     template = os.environ["SIM_TEMPLATE"]
     param_format = os.environ["SIM_PARAM"]
     tests = {}
-    for lst in ("dv/unit/testlist", "dv/tests/testlist"):
+    for lst in ("dv/unit/testlist", "dv/tests/testlist", "dv/mcs/unit/testlist", "dv/mcs/testlist"):
         if (ROOT / lst).exists():
             for t in run_tests.parse_list(ROOT / lst):
                 tests[t["name"]] = t
