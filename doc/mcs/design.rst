@@ -212,7 +212,7 @@ Port                       Dir   Type                    Meaning
 ``col_issue_i``            in    ``col_cmd_t``
 ``window_i``               in    1                       Deselect and no data while high
 ``cke_i``, ``reset_n_i``   in    1 each
-``dfi_*``                  out/in                        Top-level DFI command and data ports
+``dfi_*``                  both                          Top-level DFI command and data ports
 ``wdata_req_o``            out   1                       Ask the queue for an entry's data
 ``wdata_entry_o``          out   ``WrIdxW``
 ``enc_valid_i``            in    1                       Encoded burst from the ECC unit

@@ -155,12 +155,12 @@ The 28-bit burst address splits into bank group, bank, row and burst column
 (the DRAM column is the burst column times eight). ``CTRL.MAP_STREAM`` selects
 one of two layouts, and ``CTRL.MAP_HASH`` XORs row bits into the bank bits.
 
-=================================  ===========  ===========  ===========  ===========
-Layout                             Bank group   Bank         Burst column Row
-=================================  ===========  ===========  ===========  ===========
-Row, bank, column (MAP_STREAM 0)   addr[10:9]   addr[8:7]    addr[6:0]    addr[27:11]
-Streaming (MAP_STREAM 1)           addr[1:0]    addr[10:9]   addr[8:2]    addr[27:11]
-=================================  ===========  ===========  ===========  ===========
+=================================  ===========  ===========  ============  ===========
+Layout                             Bank group   Bank         Burst column  Row
+=================================  ===========  ===========  ============  ===========
+Row, bank, column (MAP_STREAM 0)   addr[10:9]   addr[8:7]    addr[6:0]     addr[27:11]
+Streaming (MAP_STREAM 1)           addr[1:0]    addr[10:9]   addr[8:2]     addr[27:11]
+=================================  ===========  ===========  ============  ===========
 
 With ``MAP_HASH`` set, the bank group is XORed with ``row[1:0]`` and the bank
 with ``row[3:2]``. The streaming layout puts consecutive bursts in different
@@ -343,21 +343,21 @@ DFI command port
 
 Commands follow the DDR4 truth table on each phase.
 
-=========  ========  ===================  ===================================================
-Command    ``act_n``  ``address[16:14]``  Other fields
-=========  ========  ===================  ===================================================
-ACT        0          row bits            ``address[16:0]`` row, ``bg``, ``ba``
-RD         1          101                 ``address[9:0]`` column (burst column × 8),
-                                          ``address[12]`` 1, ``address[10]`` 0, ``bg``, ``ba``
-WR         1          100                 as RD
-PRE        1          010                 ``address[10]`` 0, ``bg``, ``ba``
-PREA       1          010                 ``address[10]`` 1
+=========  =========  ===================  =======================================================
+Command    ``act_n``  ``address[16:14]``   Other fields
+=========  =========  ===================  =======================================================
+ACT        0          row bits             ``address[16:0]`` row, ``bg``, ``ba``
+RD         1          101                  ``address[9:0]`` column (burst column × 8),
+                                           ``address[12]`` 1, ``address[10]`` 0, ``bg``, ``ba``
+WR         1          100                  as RD
+PRE        1          010                  ``address[10]`` 0, ``bg``, ``ba``
+PREA       1          010                  ``address[10]`` 1
 REF        1          001
-MRS        1          000                 ``bg[0]``, ``ba`` the mode register, ``address[13:0]``
-                                          the value (``address[17]`` 0)
-ZQCS       1          110                 ``address[10]`` 0
-ZQCL       1          110                 ``address[10]`` 1
-=========  ========  ===================  ===================================================
+MRS        1          000                  ``bg[0]``, ``ba`` the mode register, ``address[13:0]``
+                                           the value (``address[17]`` 0)
+ZQCS       1          110                  ``address[10]`` 0
+ZQCL       1          110                  ``address[10]`` 1
+=========  =========  ===================  =======================================================
 
 ``cs_n`` is low for a command. Address bits that the command does not use are
 driven high, ``bg`` and ``ba`` zero where unused. ``cke`` and ``reset_n``
@@ -634,8 +634,10 @@ With ``CTRL.SCRUB_EN`` set, the scrubber offers one burst address every
 ``SCRUB_INTERVAL`` cycles (reset 4,096), walking from ``SCRUB_START`` to
 ``SCRUB_END`` and wrapping, and raises ``SCRUB_PASS`` at each wrap. Addresses
 asked for by ``SCRUB_ON_CE`` (a two-entry queue; a third is dropped) go
-before the walk. A scrub takes the intake in the cycle it is offered, ahead of
-the host request, which waits.
+before the walk. While a scrub is offered the host request waits, and the
+scrub enters intake once the requests ahead of it have left stage 1, so its
+outcome (dropped, retried or entered) is known in the cycle after it is
+taken.
 
 In intake stage 2 a scrub is dropped if a write entry already exists for its
 address, or if its address is a decode error. If fewer than three write
