@@ -242,8 +242,25 @@ module cpt_mcs_bank
     timer_t rd_limit;
     timer_t wr_limit;
 
+    timer_t rd_after_wtr_l;
+    timer_t rd_after_wtr_s;
+    timer_t rd_after_ccd_l;
+    timer_t rd_after_ccd_s;
+    timer_t wr_after_ccd_l;
+    timer_t wr_after_ccd_s;
+    timer_t wr_after_rtw;
+
     assign same_group = col_group == group_t'(group);
     assign act_group  = issue_act && row_group == group_t'(group);
+
+    // Every load the column command can make, formed ahead of it
+    assign rd_after_wtr_l = after_load(rd_timer_q[group], timer_t'(cfg_i.t_wtr_l));
+    assign rd_after_wtr_s = after_load(rd_timer_q[group], timer_t'(cfg_i.t_wtr_s));
+    assign rd_after_ccd_l = after_load(rd_timer_q[group], timer_t'(cfg_i.t_ccd_l));
+    assign rd_after_ccd_s = after_load(rd_timer_q[group], timer_t'(cfg_i.t_ccd_s));
+    assign wr_after_ccd_l = after_load(wr_timer_q[group], timer_t'(cfg_i.t_ccd_l));
+    assign wr_after_ccd_s = after_load(wr_timer_q[group], timer_t'(cfg_i.t_ccd_s));
+    assign wr_after_rtw   = after_load(wr_timer_q[group], timer_t'(cfg_i.t_rtw));
 
     // The limits are chosen by the kind and group of the column command
     always_comb begin
@@ -254,10 +271,17 @@ module cpt_mcs_bank
         rd_limit = same_group ? timer_t'(cfg_i.t_ccd_l) : timer_t'(cfg_i.t_ccd_s);
         wr_limit = timer_t'(cfg_i.t_rtw);
       end
-      rd_timer_d[group] = col_issue_i.valid ? after_load(rd_timer_q[group], rd_limit)
-                                            : dec(rd_timer_q[group]);
-      wr_timer_d[group] = col_issue_i.valid ? after_load(wr_timer_q[group], wr_limit)
-                                            : dec(wr_timer_q[group]);
+      rd_timer_d[group] = dec(rd_timer_q[group]);
+      wr_timer_d[group] = dec(wr_timer_q[group]);
+      if (col_issue_i.valid) begin
+        if (issue_wr) begin
+          rd_timer_d[group] = same_group ? rd_after_wtr_l : rd_after_wtr_s;
+          wr_timer_d[group] = same_group ? wr_after_ccd_l : wr_after_ccd_s;
+        end else begin
+          rd_timer_d[group] = same_group ? rd_after_ccd_l : rd_after_ccd_s;
+          wr_timer_d[group] = wr_after_rtw;
+        end
+      end
       rrd_l_timer_d[group] = act_group ? after_load(rrd_l_timer_q[group], timer_t'(cfg_i.t_rrd_l))
                                        : dec(rrd_l_timer_q[group]);
     end

@@ -148,7 +148,22 @@ module cpt_mcs_resp
   logic      [SlotCntW-1:0] slot_avail_d;
 
   assign fwd_vec = fwd_valid_i ? slot_vec_t'(1) << fwd_slot_i : '0;
-  assign release_vec = release_slot ? slot_vec_t'(1) << out_slot_q : '0;
+  // A slot taken by the host is free from the cycle after next, so the
+  // host's ready input meets a register before the slot ranking
+  logic      freed_q;
+  slot_idx_t freed_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      freed_q      <= 1'b0;
+      freed_slot_q <= '0;
+    end else begin
+      freed_q      <= release_slot;
+      freed_slot_q <= out_slot_q;
+    end
+  end
+
+  assign release_vec = freed_q ? slot_vec_t'(1) << freed_slot_q : '0;
   assign pick_vec = slot_vec_t'(1) << slot_pick_q;
   assign offer_vec = slot_vec_t'(1) << slot_fwd_q;
   assign early_free = (free_q & ~fwd_vec) | release_vec;
@@ -161,7 +176,7 @@ module cpt_mcs_resp
 
   assign free_d = early_free & ~(pick ? pick_vec : '0);
   assign slot_avail_d = slot_avail_q - SlotCntW'(pick) - SlotCntW'(fwd_valid_i)
-                        + SlotCntW'(release_slot);
+                        + SlotCntW'(freed_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

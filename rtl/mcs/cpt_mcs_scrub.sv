@@ -124,6 +124,11 @@ module cpt_mcs_scrub
   // Walk
   // ---------------------------------------------------------------------------
 
+  // Compared on the register, beside the increment rather than behind it
+  logic walk_outside;
+
+  assign walk_outside = walk_q < cfg_i.scrub_start || walk_q > cfg_i.scrub_end;
+
   always_comb begin
     walk_d = walk_q;
     pass_d = 1'b0;
@@ -139,7 +144,7 @@ module cpt_mcs_scrub
     end
 
     // A range written while the walk runs restarts it at its first address
-    if (cfg_i.scrub_en && (walk_d < cfg_i.scrub_start || walk_d > cfg_i.scrub_end)) begin
+    if (cfg_i.scrub_en && walk_outside) begin
       walk_d = cfg_i.scrub_start;
     end
   end

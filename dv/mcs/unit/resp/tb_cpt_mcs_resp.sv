@@ -53,6 +53,7 @@ module tb_cpt_mcs_resp;
   endfunction
 
   int pending_release = -1;
+  int freed_release = -1;   // the slot frees a cycle after the handshake
 
   initial begin
     col_issue = '0; fwd_valid = 0; dec = '0; rsp_ready = 0; perf_clear = 0;
@@ -144,7 +145,8 @@ module tb_cpt_mcs_resp;
       end else if ($urandom_range(3) == 0) begin
         col_issue.valid = 1; col_issue.write = $urandom_range(1); col_issue.kind = RdFill;
       end
-      if (pending_release >= 0) free_m[pending_release] = 1;
+      if (freed_release >= 0) free_m[freed_release] = 1;
+      freed_release = pending_release;
       held_m = offered_fwd;
       perf_clear = (t == 10000);
       if (t > 10 && (t < 10000 || t > 10002) && max_latency > 32'(max_m)) fail($sformatf("max latency %0d above model %0d", max_latency, max_m));
