@@ -24,6 +24,9 @@ BUILDS := 1_1 0_1 1_0 0_0
 MCS_FLIST := rtl/mcs/cpt_mcs_top.f
 MCS_TESTLISTS := dv/mcs/unit/testlist dv/mcs/testlist
 
+# The scheduler in front of Catalpa-PTS, from the testbench only
+INTEG_TESTLISTS := dv/integ/testlist
+
 .PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr equiv equiv-diff gls clean
 
 all: lint test elab
@@ -53,7 +56,7 @@ elab: elab-mcs
 test: ucode
 	@mkdir -p $(BUILD)
 	$(PYTHON) -m unittest discover -s ucode/tests -t . 2>&1 | tee $(BUILD)/ucode_tests.log; test $${PIPESTATUS[0]} -eq 0
-	$(PYTHON) dv/run_tests.py dv/unit/testlist dv/tests/testlist $(MCS_TESTLISTS)
+	$(PYTHON) dv/run_tests.py dv/unit/testlist dv/tests/testlist $(MCS_TESTLISTS) $(INTEG_TESTLISTS)
 
 # Scheduler lint, synthesis lint and tests
 lint-mcs:
