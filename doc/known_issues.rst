@@ -93,3 +93,58 @@ Design
 * The unit test never sends a descriptor in the cycle the descriptor queue
   times out, so the head copy of the queue is not exercised for that case.
   ``HeadCopy_A`` checks the copy against the entry array in every other case.
+
+Scheduler
+---------
+
+Checks not run:
+
+* Line and branch coverage, the SymbiYosys proofs and the layout of the
+  scheduler are not run yet; they come when the block is closed. CI runs its
+  lint, synthesis lint, tests and the mutants of eight units.
+* ``make synth-mcs`` and ``make model`` run outside CI. The equivalence of the
+  scheduler's netlist and gate-level runs of it have not been run.
+* The mutant rows of the queue and the picker run outside CI (listed in
+  ``dv/mcs/mutants/README.rst``, not in ``ci_units``), because two of them
+  survive. M29 changes the reset value of the register that releases
+  dependents a cycle after a pick, which no entry can see since none exists
+  in the first cycle after reset. M32 changes a lint sink that drives
+  nothing. Both are equivalent by inspection; the table's two waivers are
+  taken by M06 and M13, and no equivalence proof of M29 and M32 is kept yet.
+* The miters that proved M06 and M13 equivalent were run by hand with
+  SymbiYosys and are not kept as a target.
+* The pipeline model takes about two minutes on eight threads; on two cores
+  it may pass the five-minute limit of ``make model``. The message model
+  checks progress as an invariant, not as a liveness property.
+
+Failing tests and missed targets:
+
+* ``mcs_s2_four_misses`` and ``mcs_pick_s2_four``: with four misses to four
+  rows of one bank behind a row-hit stream, the last is issued 328 cycles
+  after acceptance against the target of AGE_LIMIT + 64 = 320. Activates to
+  one bank are ``T_RC`` (19 cycles) apart, so at the reset timings the fourth
+  row cannot open before about 256 + 13 + 3 × 19 cycles. Two misses meet the
+  target (290 cycles).
+* ``mcs_m1_training_window``: the block pulls in eight refreshes while idle,
+  then the PHY side refreshes at the training grant. The rank model credits
+  at most eight refreshes in advance, as DDR4 does, so that ninth refresh is
+  lost to it, and a later tracking window takes the rank to nine owed while
+  the block's credit is seven. The same test with the credit settled first
+  (``mcs_m1_training_settled``) passes. A fix is to acknowledge a training
+  request only with at most seven pulled in.
+
+Weaknesses:
+
+* With ``RD_SLACK`` above 0, a lost burst of two reads issued within
+  ``RD_SLACK`` cycles of each other can put one read's data into the other's
+  response, as the specification says.
+* A poisoned beat with one more bit flipped can decode as corrected.
+* The reference model applies an injection to the next write it accepts, the
+  design to the next write burst it sends, so injection tests keep a single
+  write in flight.
+* The host model does not check that ``valid`` never waits for ``ready``; the
+  APB model counts no errors of its own, so a failed check in it shows as a
+  failed run rather than in the test's summary.
+* The message model leaves out decode errors, empty-mask writes, the scrub
+  reserve and the read path's resynchronization; the pipeline model leaves
+  out a second write entry, scrubs, ZQ, MRS and the firmware queue.

@@ -27,7 +27,7 @@ run by ``make test``, and models run by ``make model``.
        previous cycle (entry, bank, direction, bank group, activates, slot),
        and the pipeline model carries the timers.
      - ``mcs_s1_bank_group``, ``mcs_s1_closed_page``, ``mcs_s1_random_act``,
-       ``mcs_s1_slot_exhaust``; pipeline model
+       ``mcs_s1_slot_exhaust``, the ``mcs_pick_cx_*`` cases; pipeline model
    * - S2
      - Two urgent entries of one bank hang: misses M1 (row r2) and M2 (row
        r3) behind a row-hit stream on r1 each bar column commands to the
@@ -35,7 +35,10 @@ run by ``make test``, and models run by ``make model``.
      - Serious
      - Only the oldest urgent entry of each bank acts as urgent, and only
        the oldest overall sets the direction.
-     - ``mcs_s2_two_misses``, ``mcs_s2_four_misses``; pipeline model
+     - ``mcs_s2_two_misses``, ``mcs_pick_s2_two``; pipeline model.
+       ``mcs_s2_four_misses`` and ``mcs_pick_s2_four`` fail: four rows of
+       one bank cannot all open within AGE_LIMIT + 64 cycles at ``T_RC``
+       19 (known issue)
    * - S3
      - A write passes an earlier read of its address. Case A: partial W1,
        read R behind it, full W2 also behind W1; W2 is written before R
@@ -45,14 +48,14 @@ run by ``make test``, and models run by ``make model``.
      - Entries of one address form a chain in acceptance order, reads
        included, and a write merges only into the youngest entry when that
        is an unpicked write entry.
-     - ``mcs_s3_case_a``, ``mcs_s3_case_b``, ``mcs_rand_collide*``;
-       message model
+     - ``mcs_s3_case_a``, ``mcs_s3_case_b``, ``mcs_queue_case_a``,
+       ``mcs_queue_case_b``, ``mcs_rand_collide*``; message model
    * - S4
      - A read forwarded from a poisoned entry returns okay with garbage.
      - Serious
      - A poisoned entry forwards with the uncorrectable status, and a merge
        that fills the host mask clears the poison.
-     - ``mcs_s4_poison``; message model
+     - ``mcs_s4_poison``, ``mcs_queue_poison``; message model
    * - S5
      - With an in-order tag queue, a lost burst puts R2's data into R1's
        response, and a late or spurious burst shifts every later read.
@@ -60,7 +63,7 @@ run by ``make test``, and models run by ``make model``.
      - Tags carry a due cycle, data outside the head's window is dropped as
        an error, and any such error or a lost burst resynchronizes the read
        path with every read in flight answered with time-out.
-     - ``mcs_s5_read_path``, ``mcs_s5_read_path_2``
+     - ``mcs_s5_read_path``, ``mcs_s5_read_path_2``, ``mcs_dfi_unit``
    * - M1
      - Refresh counted twice across a training window: ticks go on through a
        window in which the PHY side refreshes, REFRESH_LATE follows and the
@@ -68,7 +71,8 @@ run by ``make test``, and models run by ``make model``.
      - Minor
      - A training request is acknowledged only with no refresh owed, and the
        credit is frozen while its acknowledge is high.
-     - ``mcs_m1_training_window``
+     - ``mcs_m1_training_settled``. ``mcs_m1_training_window`` fails when
+       eight refreshes were pulled in before the grant (known issue)
    * - M2
      - The refresh target contradicted the postpone and pull-in policy.
      - Minor
@@ -79,7 +83,7 @@ run by ``make test``, and models run by ``make model``.
      - Sixteen response slots cap streaming reads at about 72%.
      - Minor
      - 32 slots in a one-read one-write register file.
-     - ``mcs_fig_stream``
+     - ``mcs_fig_stream`` (95.1% of bus cycles)
    * - M4
      - The acknowledge could come inside tRP or tRFC after the PREA.
      - Minor

@@ -1,0 +1,159 @@
+Scheduler verification
+======================
+
+The scheduler is verified from its specification (``doc/mcs/interface.rst``)
+with module-based SystemVerilog testbenches, two Murphi models of its
+ordering rules, a table of planted faults, and one integration run in front
+of Catalpa-PTS. The top-level tests and their models were written from the
+specification and the top's ports, without reading the units' RTL. Where the
+design and the specification disagreed, the specification decided which one
+was changed.
+
+Top-level testbench
+-------------------
+
+``dv/mcs/tb/tb_mcs.sv`` places ``cpt_mcs_top`` between three models and
+picks a test with ``+TEST=name`` from ``dv/mcs/tests/``.
+
+============================  ==============================================================
+Component                     What it does
+============================  ==============================================================
+``cpt_mcs_host_bfm``          Drives host requests with random gaps, takes responses with
+                              random backpressure, checks the channel rules, and hands every
+                              acceptance and response to the reference model
+``cpt_mcs_dv_pkg``            The transaction-level reference model: memory as the DRAM holds
+                              it (beats with check bytes, from its own copy of the ECC table),
+                              merges, fills, poison, decode errors; predicts every response
+``cpt_mcs_dfi_phy``           DFI PHY and DDR4 rank: decodes every phase, checks bank state and
+                              every timing in DRAM clocks, write data and read enable timing,
+                              refresh intervals, power-up order, windows (deselect, no data,
+                              timings at the acknowledge); stores bursts with check bytes;
+                              returns read data on any phase; flips bits, drops, delays and
+                              invents bursts; drives PHY-master and update requests
+``cpt_mcs_apb_bfm``           APB master and the DRAM initialization through the firmware queue
+``tb_mcs``                    A second timing monitor in controller cycles, reset and window
+                              checks, a response log by id, a cycle watchdog
+============================  ==============================================================
+
+Each test prints ``TEST PASSED`` or fails with ``$error``; targets are printed
+as ``FIGURE name value target`` lines, and a missed target fails its test.
+Every test runs from random initial state of the RTL (``make test`` starts the
+RTL in two states from values drawn from the test's seed).
+
+=========================================  =========================================================
+Tests (``dv/mcs/testlist``)                What they check
+=========================================  =========================================================
+``mcs_init_fwq``, ``mcs_write_read``       Initialization by the firmware queue, the precharge-all
+                                           first, writes and reads with stored check bytes
+``mcs_reg_map``, ``mcs_decode_err``        Register reset values and access rules, decode errors
+``mcs_order_*``                            Forward, dependent read after a fill, merges, a write
+                                           after a read, chains of mixed requests to one address,
+                                           a merge against a pick in the same cycle
+``mcs_s1_*``, ``mcs_s3_*``, ``mcs_s4_*``,  The review cases of ``doc/mcs/design_review.rst``
+``mcs_s5_*``, ``mcs_m4_*``, ``mcs_m5_*``,
+``mcs_s2_*``, ``mcs_m1_*``
+``mcs_ecc_*``                              Every single-bit error of every bit of every beat, every
+                                           double-bit error, injection, the logs and counts
+``mcs_rand_*``                             Random traffic with heavy collisions, full queues and
+                                           slots, backpressure, each address map and read phase
+``mcs_reset_*``                            Resets in mid-traffic, in a firmware job and in a window;
+                                           an APB access and a host request in the first cycle
+``mcs_ref_*``, ``mcs_win_*``,              Refresh accounting idle and loaded, REFRESH_LATE,
+``mcs_scrub_meet``, ``mcs_fwq_traffic``    WIN_LIMIT, windows against traffic and each other,
+                                           scrubs against host traffic, firmware jobs under traffic
+``mcs_fig_*``                              The targets below
+=========================================  =========================================================
+
+Unit testbenches
+----------------
+
+The hardest units have their own testbenches in ``dv/mcs/unit/``, listed in
+``dv/mcs/unit/testlist``: intake and queues together (random traffic on few
+addresses against a small model of the ordering rules, and the message
+model's cases), the picker (a behavioural queue and bank model, every timing,
+first-ready first-come, drains, urgency, slots, and one case per mask that
+the pipeline model needs), the bank unit (260,000 cycles of random legal
+traffic under 13 timing sets), the maintenance unit, the DFI read path (every
+start phase, due windows, lost, late and spurious bursts), ECC, registers,
+response slots and the scrubber. The reference model, the host model and the
+PHY model have self-tests of their own against stand-ins.
+
+Protocol models
+---------------
+
+``make model`` runs the message model and the pipeline model with rumur
+(installed from the distribution by the target). Their sizes, what they leave
+out and what they found are in the specification's section on them. The
+message model ended with no error after 1.6 million states in 50 s, and the
+pipeline model after 15 million states in about two minutes, both on eight
+threads (``make model``). The message model checks progress as an invariant
+(the block can always take a step while it holds anything), not as a rumur
+liveness property, whose proof did not finish at this size.
+
+Planted faults
+--------------
+
+``dv/mcs/mutants/mutants.tsv`` holds 30 one-line faults drawn with ``shuf``
+across the ten units; ``dv/mcs/mutants/README.rst`` says how. These are
+deliberate test bugs, applied to a copy of ``rtl/`` by ``make mutants`` and
+run against each row's unit test. The rows of eight units run in CI; the
+queue's and the picker's rows are drawn and run, and wait for the
+equivalence proofs of their two survivors (``doc/known_issues.rst``).
+
+==========================================  =========================================
+Result (``make mutants``)                   Rows
+==========================================  =========================================
+Killed                                      26
+Waived as equivalent (M06, M13)             2
+Survived, equivalent, not yet waived        2 (M29 queue, M32 picker; outside CI)
+==========================================  =========================================
+
+Integration with Catalpa-PTS
+----------------------------
+
+``dv/integ/`` places the scheduler in front of Catalpa-PTS: its command port
+drives Catalpa-PTS's controller port and it grants Catalpa-PTS's windows.
+Copies of Catalpa-PTS's PHY and rank models carry the scheduler's bursts
+through the trained and tracked per-bit delays, so data survives only if the
+training is right (``integ_mistrain`` puts one lane's gate outside its window
+and sees the reference model fail). Initial training runs first, then the
+scheduler's DRAM initialization, then host traffic checked by the reference
+model while Catalpa-PTS tracks drift and activates a patch. Neither block's
+RTL depends on the other.
+
+Measured results
+----------------
+
+Measured by ``make test`` with DDR4-3200 timings at the reset values, a PHY
+read latency of 16 cycles and a host that takes every response at once. Each
+throughput figure is taken over at least 20,000 requests.
+
+=====================================================  ==============  ==========================
+Figure                                                 Target          Measured (test)
+=====================================================  ==============  ==========================
+Sequential reads, streaming map, refresh on            ≥ 85% of bus    95.1% (``mcs_fig_stream``)
+Sequential writes, streaming map, refresh on           ≥ 80%           97.0% (``mcs_fig_stream``)
+Uniform random reads                                   ≥ 40%           41.2% (``mcs_fig_rand_read``)
+Random mix, two reads to a write, one write in four    ≥ 30%           32.1% (``mcs_fig_rand_mix``)
+partial
+Added latency of an idle read, row miss                ≤ 10 cycles     8 (``mcs_fig_idle_latency``)
+Added latency of an idle read, row hit                 ≤ 8 cycles      8 (``mcs_fig_idle_latency``)
+A miss behind a row-hit stream, two misses             ≤ 320 cycles    290 (``mcs_s2_two_misses``)
+A miss behind a row-hit stream, four misses            ≤ 320 cycles    328, missed
+                                                                       (``mcs_s2_four_misses``)
+Refresh over 1,006 tREFI: issued − (ticks − change     0, ≤ 8, ≤ 8     0, 4 owed, 8 pulled in
+of credit), most owed, most pulled in                                  (``mcs_fig_refresh``)
+Single-bit errors corrected, every bit of every beat   all             320 of 320 (``mcs_ecc_single``)
+Double-bit errors detected, every pair of every beat   all             6,240 of 6,240
+                                                                       (``mcs_ecc_double``)
+Integration: trained centers under drift               ≤ 2 taps        2 (``integ_drift``)
+Integration: longest update window                     < 200 cycles    190 (``integ_drift``)
+Integration: requests checked, none corrupted          all             226,760 (``integ_drift``)
+=====================================================  ==============  ==========================
+
+What is not run yet
+-------------------
+
+Line and branch coverage, the SymbiYosys proofs and the layout of the
+scheduler come when it is closed; until then CI runs its lint, synthesis lint,
+tests and mutants only. ``make synth-mcs`` and ``make model`` run outside CI.
