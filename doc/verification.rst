@@ -51,6 +51,11 @@ File                      Selector  Reason
                                     check the table against its image.
 ========================  ========  ===========================================
 
+``dv/coverage/skip`` names the tests that ``make test`` runs and
+``make coverage`` leaves out, each with its reason: the second and third seeds
+of the fault campaign, whose runs under coverage reached the runner's limit
+(now 1,800 s per run) and reach the same checker code as the first seed.
+
 ``COVERAGE_JOBS`` (the machine's core count by default) sets how many
 compiles and runs go at a time. Measured with ``make coverage`` within
 ``.ci/run`` on eight cores from a clean clone, with every test of both lists:

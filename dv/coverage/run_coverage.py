@@ -101,7 +101,7 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build" / "coverage"))
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4)
     parser.add_argument("--builds", type=int, default=4, help="builds at a time")
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=1800)
     args = parser.parse_args()
 
     out = Path(args.out).resolve()
@@ -118,6 +118,23 @@ def main():
             missing.append(name)
     for name in missing:
         print(f"NOT RUN    test list {name} does not exist")
+
+    # Tests that make test runs and whose coverage another line of the lists
+    # already gives; each is named with its reason and printed as skipped
+    skip_file = ROOT / "dv" / "coverage" / "skip"
+    skipped = {}
+    for line in skip_file.read_text().splitlines():
+        name, _, reason = line.partition("#")
+        if name.strip():
+            skipped[name.strip()] = reason.strip()
+    unknown = sorted(set(skipped) - {t["name"] for t in tests})
+    if unknown:
+        print(f"skip list names tests that no list holds: {' '.join(unknown)}")
+        return 1
+    for test in tests:
+        if test["name"] in skipped:
+            print(f"SKIPPED    {test['name']:24s} {skipped[test['name']]}")
+    tests = [t for t in tests if t["name"] not in skipped]
 
     # Builds of every testbench and parameter set, the largest first, and the
     # census: cpt_top alone, stopped at time zero, so that RTL no test reaches
