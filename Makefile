@@ -91,7 +91,7 @@ model:
 	  start=$$(date +%s); \
 	  timeout 300 $(MODEL_OUT)/$$name > $(MODEL_OUT)/$$name.log 2>&1 || { tail -30 $(MODEL_OUT)/$$name.log; echo "model $$name: failed or ran past five minutes"; exit 1; }; \
 	  grep -q "No error found" $(MODEL_OUT)/$$name.log || { tail -30 $(MODEL_OUT)/$$name.log; echo "model $$name: no clean verdict"; exit 1; }; \
-	  echo "model $$name: $$(grep -E 'states? (explored|covered)|distinct states' $(MODEL_OUT)/$$name.log | head -1), $$(( $$(date +%s) - start )) s"; \
+	  echo "model $$name: $$(grep -E '^\s*[0-9]+ states, [0-9]+ rules fired' $(MODEL_OUT)/$$name.log | tail -1 | tr -s ' \t' ' '), $$(( $$(date +%s) - start )) s"; \
 	done
 
 unit: ucode
