@@ -22,10 +22,11 @@ Checks not run
   try was stopped after 31 minutes).
 * The gate-level runs are untimed (no SDF). Timing rests on the sign-off
   timing of the routed design.
-* ``make coverage`` takes about 19.5 minutes of the 26.4 minutes that
-  ``.ci/run`` took on eight cores, most of it in the three fault-campaign
-  seeds, so a machine with fewer cores will pass the half hour that CI aims
-  at. The census counts the default build only, so generate branches of the
+* ``make coverage`` takes about 20 minutes of the 29 minutes that
+  ``.ci/run`` took on eight cores with both blocks, most of it in the one
+  fault-campaign seed it runs (913 s under coverage), so a machine with fewer
+  cores will pass the half hour that CI aims at. The other two seeds run in
+  ``make test`` only (``dv/coverage/skip``). The census counts the default build only, so generate branches of the
   reduced builds count only where a test builds them.
 * The random start of ``make test`` runs the RTL in two states, so its
   ``$isunknown`` checks and ``_KNOWN`` assertions cannot fail there. The

@@ -58,11 +58,12 @@ of the fault campaign, whose runs under coverage reached the runner's limit
 
 ``COVERAGE_JOBS`` (the machine's core count by default) sets how many
 compiles and runs go at a time. Measured with ``make coverage`` within
-``.ci/run`` on eight cores from a clean clone, with every test of both lists:
-1,168 seconds of builds and runs, out of 26.4 minutes for the whole of
-``.ci/run``. The three
-``fault_campaign`` seeds are the longest runs (about 11 minutes each under
-coverage), and the drift tests follow at about 3 minutes each.
+``.ci/run`` on eight cores from a clean clone, with every test of both lists
+but the two skipped: 1,192 seconds of builds and runs, out of 29.0 minutes
+for the whole of ``.ci/run`` with the scheduler's targets included (and
+``make model`` running beside it for its first four minutes). The
+``fault_campaign`` run is the longest (913 s under coverage), and the drift
+tests follow at about 4 minutes each. The figures below are from that run.
 
 ===================  ===================  ==================
 Scope                Lines                Branches
