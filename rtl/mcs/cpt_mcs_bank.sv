@@ -135,12 +135,8 @@ module cpt_mcs_bank
     return (start > dec(count)) ? start : dec(count);
   endfunction
 
-  // A counter at 1 in cycle t+1 reaches 0 in t+2, so the command is legal then
-  function automatic logic soon(timer_t count);
-    return count <= timer_t'(1);
-  endfunction
-
-  // soon() of the counter one cycle on, and of a limit just loaded
+  // A counter at 1 in cycle t+1 reaches 0 in t+2, so the command is legal
+  // then: the counter now at 2 or less, and a limit just loaded of 2 or less
   function automatic logic soon_dec(timer_t count);
     return count <= timer_t'(2);
   endfunction
@@ -149,14 +145,15 @@ module cpt_mcs_bank
     return limit <= timer_t'(2);
   endfunction
 
-  function automatic long_timer_t long_after_load(long_timer_t count, logic load,
-                                                  long_timer_t limit);
-    long_timer_t next;
+  // The same two steps for the refresh and ZQ timer
+  function automatic long_timer_t long_dec(long_timer_t count);
+    return (count == '0) ? '0 : count - long_timer_t'(1);
+  endfunction
+
+  function automatic long_timer_t long_after_load(long_timer_t count, long_timer_t limit);
     long_timer_t start;
-    next  = (count == '0) ? '0 : count - long_timer_t'(1);
     start = (limit == '0) ? '0 : limit - long_timer_t'(1);
-    if (load && start > next) next = start;
-    return next;
+    return (start > long_dec(count)) ? start : long_dec(count);
   endfunction
 
   // act: tRC from ACT, tRP from PRE or PREA
@@ -334,9 +331,9 @@ module cpt_mcs_bank
   long_timer_t dead_after_zqcs;
   long_timer_t dead_after_zqcl;
 
-  assign dead_after_ref  = long_after_load(dead_timer_q, 1'b1, long_timer_t'(cfg_i.t_rfc));
-  assign dead_after_zqcs = long_after_load(dead_timer_q, 1'b1, long_timer_t'(cfg_i.t_zqcs));
-  assign dead_after_zqcl = long_after_load(dead_timer_q, 1'b1, long_timer_t'(cfg_i.t_zqcl));
+  assign dead_after_ref  = long_after_load(dead_timer_q, long_timer_t'(cfg_i.t_rfc));
+  assign dead_after_zqcs = long_after_load(dead_timer_q, long_timer_t'(cfg_i.t_zqcs));
+  assign dead_after_zqcl = long_after_load(dead_timer_q, long_timer_t'(cfg_i.t_zqcl));
 
   always_comb begin
     rrd_s_timer_d = issue_act ? after_load(rrd_s_timer_q, timer_t'(cfg_i.t_rrd_s)) : dec(rrd_s_timer_q);
@@ -346,7 +343,7 @@ module cpt_mcs_bank
     mrd_timer_d = issue_mrs ? after_load(mrd_timer_q, timer_t'(cfg_i.t_mrd)) : dec(mrd_timer_q);
 
     // REF and ZQ block every command
-    dead_timer_d = long_after_load(dead_timer_q, 1'b0, '0);
+    dead_timer_d = long_dec(dead_timer_q);
     if (issue_ref) dead_timer_d = dead_after_ref;
     if (issue_zqcs) dead_timer_d = dead_after_zqcs;
     if (issue_zqcl) dead_timer_d = dead_after_zqcl;
