@@ -5,7 +5,7 @@
 +incdir+${CPT_ROOT}/dv/integ
 ${CPT_ROOT}/dv/tb/cpt_dv_pkg.sv
 ${CPT_ROOT}/dv/tb/cpt_apb_bfm.sv
-${CPT_ROOT}/dv/integ/cpt_integ_checks.sv
+${CPT_ROOT}/dv/tb/cpt_tb_checks.sv
 ${CPT_ROOT}/dv/tb/cpt_tb_invariants.sv
 ${CPT_ROOT}/dv/mcs/tb/cpt_mcs_dv_pkg.sv
 ${CPT_ROOT}/dv/mcs/tb/cpt_mcs_regmap_pkg.sv

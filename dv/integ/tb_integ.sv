@@ -2,7 +2,7 @@
 
 `timescale 1ns / 1ps
 
-bind cpt_top cpt_integ_checks #(
+bind cpt_top cpt_tb_checks #(
   .NumLanes(NumLanes),
   .NumBits (NumBits)
 ) u_tb_checks (.*);

@@ -124,12 +124,13 @@ module cpt_tb_checks
     !own |-> dfi_phy_cmd_o == dfi_mc_cmd_i)
     else fail("command port differs from the controller's commands while the block does not own the bus");
 
-  function automatic bit block_phases_ok();
+  // The phases come in as an argument, so the property sees their sampled
+  // values; read inside the function they would be the values after the edge
+  function automatic bit block_phases_ok(dfi_cmd_t [NumPhases-1:0] phases);
     int commands = 0;
     for (int p = 0; p < NumPhases; p++) begin
-      if (dfi_phy_cmd_o[p].cke !== 1'b1 || dfi_phy_cmd_o[p].reset_n !== 1'b1 ||
-          dfi_phy_cmd_o[p].odt !== 1'b0) return 1'b0;
-      if (dfi_phy_cmd_o[p].cs_n !== 1'b1) begin
+      if (phases[p].cke !== 1'b1 || phases[p].reset_n !== 1'b1 || phases[p].odt !== 1'b0) return 1'b0;
+      if (phases[p].cs_n !== 1'b1) begin
         if (p != cmd_phase) return 1'b0;
         commands++;
       end
@@ -138,7 +139,7 @@ module cpt_tb_checks
   endfunction
 
   BlockCommandsOnCmdPhase: assert property (@(posedge clk_i) disable iff (!enable || in_reset)
-    own |-> block_phases_ok())
+    own |-> block_phases_ok(dfi_phy_cmd_o))
     else fail("block command phases: a command off CMD_PHASE, cke/reset_n low or odt high");
 
   NoPulseOrWriteDataUnowned: assert property (@(posedge clk_i) disable iff (!enable || in_reset)
