@@ -532,6 +532,16 @@ A tick comes every ``T_REFI`` cycles while ``CTRL.INIT_DONE`` and
 the refresh logic: positive values are owed refreshes, negative values are
 refreshes pulled in. It lies between -8 and 9.
 
+The DRAM counts its refresh interval from the first refresh it receives, and
+the block counts from the same refresh. Once both bits are set, the block
+issues a refresh ahead of host traffic, and that refresh brings the first
+tick, so the credit stays 0 and the next tick comes ``T_REFI`` cycles after
+it. The two counts then tick together, and the DRAM never owes more than the
+credit says. It can hold one refresh more in advance than the credit shows
+after a training window (see `PHY windows`_). The DRAM then ignores the
+next refresh that takes the credit from -7 to -8, which brings the two
+together again. The DRAM ignores a refresh that finds eight already in advance.
+
 * While no request is queued and no maintenance job runs, the block refreshes
   until the credit is -8: it pays owed refreshes and pulls in up to eight.
 * When the credit reaches ``REF_URGENT`` (reset 4), the block raises a hold,
@@ -543,9 +553,12 @@ refreshes pulled in. It lies between -8 and 9.
 
 A refresh sequence is PREA (when a bank is open or the state is unknown),
 ``T_RP``, REF, and the hold falls after the REF. ``T_RFC`` then keeps the
-next command away. Over any span without REFRESH_LATE, refreshes issued equal ticks minus the
-change of the credit, and ``REF_TICKS`` and ``REF_COUNT`` count both.
-Refreshes from the firmware queue do not change the credit.
+next command away. Over any span without REFRESH_LATE, refreshes issued equal
+ticks minus the change of the credit, and ``REF_TICKS`` and ``REF_COUNT``
+count both. Ticks dropped in a training window are not counted. Refreshes
+from the firmware queue do not change the credit. Firmware should issue no
+REF between the initialization ZQCL and ``INIT_DONE``, because the DRAM would
+start its count from that refresh.
 
 ZQCS runs every ``ZQ_INTERVAL`` cycles (reset 400,000) while
 ``CTRL.ZQ_EN`` and ``INIT_DONE`` are set, as a sequence of PREA, ``T_RP``
@@ -597,10 +610,31 @@ or the bank state is unknown. It raises ``dfi_phymstr_ack_o`` one cycle after
 the first cycle in which a command on ``ROW_PHASE`` would meet ``T_RP``,
 ``T_RFC``, ``T_WR``, ``T_RTP``, ``T_MOD``, ``T_ZQCS`` and ``T_ZQCL`` since the
 block's last command, so a PHY command on any phase of the acknowledge cycle
-is legal. A training request (type 3) is acknowledged only with no refresh owed
-(credit at most 0), so the block refreshes first if needed, and the credit is
-frozen (no ticks) while its acknowledge is high. For any other type the ticks
-go on and the owed refreshes are paid after the window.
+is legal. For a request of any type other than training the ticks go on
+through the window, and the owed refreshes are paid after it.
+
+A training request (type 3) is acknowledged only with the credit between -7
+and 0. Catalpa-PTS refreshes at the grant of a training window and then every
+``T_REFI`` cycles of its own, and in held modes it postpones up to eight and
+pays them before it releases the window. The bounds follow from that:
+
+* With a refresh owed, the block refreshes first. At 0 or below, the PHY can
+  postpone eight and the DRAM still owes no more than eight.
+* With eight pulled in, the DRAM would ignore the refresh at the grant, so
+  the block does not start the window job until the next tick has taken the
+  credit to -7. Host traffic runs meanwhile, and the request waits up to
+  ``T_REFI`` cycles.
+
+While the acknowledge of a training window is high, the tick counter keeps
+running but the ticks are dropped, because the PHY pays each of them with a
+refresh of its own. A tick is counted after all when the request falls
+within four cycles of it, since the PHY's own tick in that span can come too
+late for a refresh before the release. Every dropped tick is then matched by
+a PHY refresh and the refresh at the grant is left over, so the DRAM ends the
+window with the credit's count or one more in advance. For example, a window
+held for exactly 25 ticks of the PHY gets 25 PHY refreshes (the grant and 24
+ticks), and the block drops at most 25 of its ticks. The PHY's ``T_REFI``
+must not be longer than the block's.
 
 While an acknowledge is high every phase of ``dfi_cmd_o`` is deselect, no
 write data is driven and no read enable is raised. The acknowledge falls in
