@@ -126,16 +126,17 @@ Failing tests and missed targets:
   one bank are ``T_RC`` (19 cycles) apart, so at the reset timings the fourth
   row cannot open before about 256 + 13 + 3 × 19 cycles. Two misses meet the
   target (290 cycles).
-* ``mcs_m1_training_window``: the block pulls in eight refreshes while idle,
-  then the PHY side refreshes at the training grant. The rank model credits
-  at most eight refreshes in advance, as DDR4 does, so that ninth refresh is
-  lost to it, and a later tracking window takes the rank to nine owed while
-  the block's credit is seven. The same test with the credit settled first
-  (``mcs_m1_training_settled``) passes. A fix is to acknowledge a training
-  request only with at most seven pulled in.
 
 Weaknesses:
 
+* The refresh credit matches the DRAM's own count only if the DRAM starts
+  counting at the block's first refresh after ``INIT_DONE``. A firmware REF
+  between the initialization ZQCL and ``INIT_DONE``, or a count restarted by
+  the DRAM itself (a ``T_REFI`` change, ``cke`` low), can leave the DRAM one
+  refresh further behind than the credit. The same holds when the PHY's
+  ``T_REFI`` is longer than the block's.
+* A training request at eight pulled in waits up to ``T_REFI`` cycles for a
+  tick, so a PHY grant bound below that gives up the training window.
 * With ``RD_SLACK`` above 0, a lost burst of two reads issued within
   ``RD_SLACK`` cycles of each other can put one read's data into the other's
   response, as the specification says.

@@ -71,8 +71,8 @@ run by ``make test``, and models run by ``make model``.
      - Minor
      - A training request is acknowledged only with no refresh owed, and the
        credit is frozen while its acknowledge is high.
-     - ``mcs_m1_training_settled``. ``mcs_m1_training_window`` fails when
-       eight refreshes were pulled in before the grant (known issue)
+     - ``mcs_m1_training_window``, ``mcs_m1_training_settled``, ``mcs_ref_unit``
+       and the ``formal/mcs_ref`` proof (``make formal``)
    * - M2
      - The refresh target contradicted the postpone and pull-in policy.
      - Minor

@@ -5,7 +5,9 @@
 // cycle, and only when the bank unit said in the cycle before that it is
 // legal, so the picker can issue maint_cmd_o blindly. The refresh credit counts
 // ticks against refreshes paid, and the window jobs drain the data path and
-// close the banks before they hand the DFI to the PHY.
+// close the banks before they hand the DFI to the PHY. Ticks start with the
+// first refresh, as the DRAM's own count does, and in a training window they
+// are dropped because the PHY refreshes on its own.
 
 module cpt_mcs_ref
   import cpt_mcs_pkg::*;
@@ -74,6 +76,10 @@ module cpt_mcs_ref
   localparam credit_calc_t CreditLate = credit_calc_t'(8);
 
   localparam logic [1:0] PhymstrTraining = 2'd3;
+
+  // A tick in a training window waits this long for the request to fall
+  localparam int unsigned DropW = 3;
+  localparam logic [DropW-1:0] DropWait = DropW'(4);
 
   // Only the refresh, ZQ and window fields of the configuration are read here
   logic unused_cfg;
@@ -151,6 +157,7 @@ module cpt_mcs_ref
   logic                     upd_ack_q;
   logic                     upd_ack_d;
   logic                     training_q;
+  logic                     training_wait;
   logic                     cke_q;
   logic                     cke_d;
   logic                     reset_n_q;
@@ -164,7 +171,15 @@ module cpt_mcs_ref
   logic         [RefiW-1:0] refi_d;
   logic         [RefiW-1:0] refi_start;
   logic                     tick_run;
-  logic                     tick_freeze;
+  logic                     ticking_q;
+  logic                     start_due;
+  logic                     start_tick;
+  logic                     period_tick;
+  logic                     training_win;
+  logic                     drop_tick;
+  logic         [DropW-1:0] drop_wait_q;
+  logic         [DropW-1:0] drop_wait_d;
+  logic                     drop_return;
   logic                     tick;
   logic                     ref_paid;
   credit_t                  credit_q;
@@ -172,22 +187,42 @@ module cpt_mcs_ref
   credit_calc_t             credit_sum;
   logic                     late;
 
-  assign tick_run    = cfg_i.init_done && cfg_i.ref_en;
-  assign tick_freeze = mstr_ack_q && training_q;
-  assign refi_start  = (cfg_i.t_refi == '0) ? '0 : cfg_i.t_refi - RefiW'(1);
-  assign tick        = tick_run && !tick_freeze && refi_q == '0;
+  assign tick_run   = cfg_i.init_done && cfg_i.ref_en;
+  assign refi_start = (cfg_i.t_refi == '0) ? '0 : cfg_i.t_refi - RefiW'(1);
+  assign ref_paid   = maint_cmd_q.valid && paid_q;
+
+  // The DRAM counts from the first refresh it gets, so the first refresh
+  // brings the first tick and starts the counter
+  assign start_due   = tick_run && !ticking_q;
+  assign start_tick  = start_due && ref_paid;
+  assign period_tick = tick_run && ticking_q && refi_q == '0;
 
   always_comb begin
-    if (!tick_run || tick) begin
+    if (!ticking_q || period_tick) begin
       refi_d = refi_start;
-    end else if (tick_freeze) begin
-      refi_d = refi_q;
     end else begin
       refi_d = refi_q - RefiW'(1);
     end
   end
 
-  assign ref_paid = maint_cmd_q.valid && paid_q;
+  // Training window: the PHY refreshes every tREFI of its own, so a tick is
+  // dropped once the request has stayed up for DropWait cycles after it. A
+  // tick closer to the release is counted, because the PHY's matching tick
+  // may have come too late for a refresh.
+  assign training_win = mstr_ack_q && training_q;
+  assign drop_tick    = period_tick && training_win && mstr_req;
+  assign drop_return  = drop_wait_q != '0 && !mstr_req && !period_tick;
+
+  always_comb begin
+    drop_wait_d = '0;
+    if (drop_tick) begin
+      drop_wait_d = DropWait;
+    end else if (drop_wait_q != '0 && mstr_req) begin
+      drop_wait_d = drop_wait_q - DropW'(1);
+    end
+  end
+
+  assign tick = start_tick || (period_tick && !drop_tick) || drop_return;
   assign credit_sum = credit_calc_t'(credit_q) + credit_calc_t'(tick) - credit_calc_t'(ref_paid);
   assign late = tick && credit_sum > CreditLate;
   assign credit_d = late ? CreditMax : credit_t'(credit_sum);
@@ -287,12 +322,15 @@ module cpt_mcs_ref
 
   assign fresh = hold_q && !maint_cmd_q.valid;
   assign credit_at_urgent = credit_calc_t'(credit_q) >= credit_calc_t'({1'b0, cfg_i.ref_urgent});
-  assign urgent_due = tick_run && cke_q && credit_at_urgent;
+  assign urgent_due = cke_q && (start_due || (tick_run && credit_at_urgent));
   assign idle_due = tick_run && cke_q && queue_empty_i && credit_q > CreditMin;
   assign prea_due = cfg_i.init_done && cke_q && bank_unknown_i;
   assign training_req = dfi_phymstr_type_i == PhymstrTraining;
   assign training_owed = training_req && credit_q > credit_t'(0);
-  assign win_ref_due = cke_q && (credit_at_urgent || training_owed);
+  assign win_ref_due = cke_q && (start_due || credit_at_urgent || training_owed);
+
+  // With eight pulled in the DRAM would ignore the PHY's refresh at the grant
+  assign training_wait = cke_q && training_req && credit_q == CreditMin;
   assign window_req = (job_q == JobPhymstr) ? mstr_req : upd_req;
 
   always_comb begin
@@ -343,7 +381,7 @@ module cpt_mcs_ref
           job_d   = JobRefresh;
           main_d  = CmdRef;
           state_d = StSeq;
-        end else if (mstr_req) begin
+        end else if (mstr_req && !training_wait) begin
           job_d   = JobPhymstr;
           state_d = StDrain;
         end else if (upd_req) begin
@@ -487,7 +525,8 @@ module cpt_mcs_ref
           if (win_ref_due) begin
             state_d = StWinRef;
           end else if (quiet_i && quiet_q && dfi_idle_i
-                       && !(cke_q && training_req && credit_d > credit_t'(0))) begin
+                       && !(cke_q && training_req
+                            && (credit_d > credit_t'(0) || credit_d == CreditMin))) begin
             mstr_ack_d = 1'b1;
             state_d    = StAck;
           end
@@ -564,6 +603,8 @@ module cpt_mcs_ref
       cke_q             <= 1'b0;
       reset_n_q         <= 1'b0;
       refi_q            <= '0;
+      ticking_q         <= 1'b0;
+      drop_wait_q       <= '0;
       credit_q          <= '0;
       zq_count_q        <= '0;
       zq_due_q          <= 1'b0;
@@ -594,6 +635,8 @@ module cpt_mcs_ref
       cke_q        <= cke_d;
       reset_n_q    <= reset_n_d;
       refi_q       <= refi_d;
+      ticking_q    <= tick_run && (ticking_q || ref_paid);
+      drop_wait_q  <= drop_wait_d;
       credit_q     <= credit_d;
       zq_count_q   <= zq_count_d;
       zq_due_q     <= zq_due_d;
@@ -648,14 +691,16 @@ module cpt_mcs_ref
   `CPT_MCS_ASSERT(WindowUnderHold, !window || hold_q)
   `CPT_MCS_ASSERT(PhymstrAckReady, !(mstr_ack_q && !$past(mstr_ack_q)) || $past
                   (quiet_i && quiet_q && dfi_idle_i && hold_q && dfi_phymstr_req_i))
-  `CPT_MCS_ASSERT(TrainingOwesNothing, !(mstr_ack_q && !$past(mstr_ack_q)
-                  && training_q && cke_q) || credit_q <= credit_t'(0))
+  `CPT_MCS_ASSERT(TrainingAckCredit, !(mstr_ack_q && !$past(mstr_ack_q) && training_q && cke_q)
+                  || (credit_q <= credit_t'(0) && credit_q > CreditMin))
   `CPT_MCS_ASSERT(PhyupdAckReady, !(upd_ack_q && !$past(upd_ack_q)) || $past
                   (dfi_idle_i && hold_q && dfi_phyupd_req_i))
   `CPT_MCS_ASSERT(PhymstrAckFalls, !($past(mstr_ack_q) && !$past(dfi_phymstr_req_i)) || !mstr_ack_q)
   `CPT_MCS_ASSERT(PhymstrAckHolds, !($past(mstr_ack_q) && $past(dfi_phymstr_req_i)) || mstr_ack_q)
   `CPT_MCS_ASSERT(PhyupdAckFalls, !($past(upd_ack_q) && !$past(dfi_phyupd_req_i)) || !upd_ack_q)
   `CPT_MCS_ASSERT(PhyupdAckHolds, !($past(upd_ack_q) && $past(dfi_phyupd_req_i)) || upd_ack_q)
+  `CPT_MCS_ASSERT(TickDroppedInTraining, !(period_tick && !tick) || (training_win && mstr_req))
+  `CPT_MCS_ASSERT(FirstTickWithRefresh, ticking_q || !tick || ref_paid)
   `CPT_MCS_ASSERT(StaleRequestIgnored, !(stale_block && (window || maint_cmd_q.valid)))
 
   // Firmware queue
@@ -667,6 +712,8 @@ module cpt_mcs_ref
 
   `CPT_MCS_COVER(CoverLate, late)
   `CPT_MCS_COVER(CoverTrainingAck, mstr_ack_q && training_q)
+  `CPT_MCS_COVER(CoverTrainingWait, state_q == StIdle && mstr_req && training_wait)
+  `CPT_MCS_COVER(CoverDropReturn, drop_return)
   `CPT_MCS_COVER(CoverAbortedWindow, state_q == StDrain && !window_req)
   `CPT_MCS_COVER(CoverPushWhenFull, cmdq_push_i && cmdq_full_o)
 

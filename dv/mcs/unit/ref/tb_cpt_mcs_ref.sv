@@ -360,6 +360,11 @@ module tb_cpt_mcs_ref;
 
   // Tick prediction
   int      refi_seen;
+  bit      ticking;
+  int      drop_wait;
+  int      n_dropped;
+  int      n_returned;
+  bit      last_dropped;
   bit      tick_pending;
   bit      late_pending;
   bit      ref_paid_prev;
@@ -395,6 +400,9 @@ module tb_cpt_mcs_ref;
   task automatic monitor_reset();
     history_reset();
     refi_seen          = 0;
+    ticking            = 0;
+    drop_wait          = 0;
+    last_dropped       = 0;
     tick_pending       = 0;
     late_pending       = 0;
     ref_paid_prev      = 0;
@@ -441,7 +449,7 @@ module tb_cpt_mcs_ref;
     row_cmd_t host_row;
     col_cmd_t host_col;
     bit       tick_now;
-    bit       frozen;
+    bit       period_tick;
     int       credit_now;
     bit       refresh_logic_ref;
 
@@ -473,20 +481,7 @@ module tb_cpt_mcs_ref;
     n_refresh_events += int'(ev_refresh);
     n_late += int'(ev_refresh_late);
 
-    // A tick every T_REFI cycles with INIT_DONE and REF_EN, none while a
-    // training acknowledge is high
     if (phymstr_ack && !mstr_ack_prev) training_window = phymstr_type == 2'd3;
-    frozen   = phymstr_ack && training_window;
-    tick_now = 0;
-    if (!(cfg.init_done && cfg.ref_en)) begin
-      refi_seen = 0;
-    end else if (!frozen) begin
-      refi_seen++;
-      if (refi_seen >= int'(cfg.t_refi)) begin
-        tick_now  = 1;
-        refi_seen = 0;
-      end
-    end
 
     // Window handshakes
     if (phymstr_ack && phyupd_ack) fail("both acknowledges high");
@@ -594,6 +589,45 @@ module tb_cpt_mcs_ref;
     end
     if (reset_n && reset_n_rise < 0) reset_n_rise = now;
     if (cke && cke_rise < 0) cke_rise = now;
+
+    // Ticks start with the first refresh of the refresh logic, then one every
+    // T_REFI cycles. In a training window a tick is dropped, unless the
+    // request falls within four cycles of it.
+    tick_now = 0;
+    period_tick = 0;
+    if (!(cfg.init_done && cfg.ref_en)) begin
+      ticking   = 0;
+      refi_seen = 0;
+      drop_wait = 0;
+    end else if (!ticking) begin
+      if (refresh_logic_ref) begin
+        ticking   = 1;
+        tick_now  = 1;
+        refi_seen = 0;
+      end
+    end else begin
+      refi_seen++;
+      if (refi_seen >= int'(cfg.t_refi)) begin
+        period_tick = 1;
+        refi_seen   = 0;
+      end
+    end
+    if (period_tick && phymstr_ack && training_window && phymstr_req) begin
+      drop_wait    = 4;
+      last_dropped = 1;
+      n_dropped++;
+    end else if (period_tick) begin
+      tick_now     = 1;
+      drop_wait    = 0;
+      last_dropped = 0;
+    end else if (drop_wait > 0 && !phymstr_req) begin
+      tick_now  = 1;
+      drop_wait = 0;
+      n_dropped--;
+      n_returned++;
+    end else if (drop_wait > 0) begin
+      drop_wait--;
+    end
 
     // State for the next cycle
     late_pending  = tick_now && credit_now + 1 - int'(refresh_logic_ref) > 8;
@@ -911,6 +945,8 @@ module tb_cpt_mcs_ref;
     wait_cycles(1500);
     traffic_en = 0;
     wait_cycles(50);
+    // A tick can have just reached REF_URGENT, so give its refresh time
+    if (credit_now() >= int'(cfg.ref_urgent)) wait_cycles(30);
     if (credit_now() >= int'(cfg.ref_urgent)) fail("owed refreshes not paid after the window");
   endtask
 
@@ -938,6 +974,99 @@ module tb_cpt_mcs_ref;
     wait_cycles(600);
     traffic_en = 0;
     wait_cycles(50);
+  endtask
+
+  // First refresh ahead of traffic, with the first tick, the next T_REFI later
+  task automatic case_first_tick();
+    int ticks_before;
+    int refs_before;
+    longint start;
+    longint first_ref;
+    reset_dut();
+    push(FwResetN, 1);
+    push(FwCke, 1);
+    push_wait();
+    wait_cmdq_empty(100);
+    traffic_en = 1;
+    wait_cycles(50);
+    ticks_before = n_ticks;
+    refs_before = n_ref_paid;
+    cfg.init_done <= 1'b1;
+    start = cycle;
+    while (n_ref_paid == refs_before && cycle - start < 40) @(posedge clk);
+    first_ref = cycle;
+    if (n_ref_paid == refs_before) fail("no refresh after INIT_DONE under traffic");
+    wait_cycles(2);
+    if (n_ticks - ticks_before != 1) fail($sformatf("%0d ticks with the first refresh", n_ticks - ticks_before));
+    if (credit_now() != 0) fail($sformatf("credit %0d after the first refresh", credit_now()));
+    while (n_ticks - ticks_before < 2 && cycle - first_ref < 2 * int'(cfg.t_refi)) @(posedge clk);
+    if (cycle - first_ref < int'(cfg.t_refi) || cycle - first_ref > int'(cfg.t_refi) + 3) begin
+      fail($sformatf("second tick %0d cycles after the first refresh", cycle - first_ref));
+    end
+    traffic_en = 0;
+    wait_cycles(50);
+  endtask
+
+  // Training at eight pulled in: no job until the tick, then the ack at -7
+  task automatic case_training_wait();
+    int host_before;
+    longint start;
+    reset_dut();
+    bring_up();
+    queue_empty <= 1'b1;
+    wait_cycles(400);
+    while (credit_now() != CreditBottom) @(posedge clk);
+    queue_empty <= 1'b0;
+    traffic_en = 1;
+    host_before = n_host;
+    phymstr_type <= 2'd3;
+    phymstr_req  <= 1'b1;
+    start = cycle;
+    while (!phymstr_ack && cycle - start < 2 * int'(cfg.t_refi)) begin
+      @(posedge clk);
+      if (!phymstr_ack && credit_now() == CreditBottom && busy) fail("window job at eight pulled in");
+    end
+    if (!phymstr_ack) fail("training not acknowledged after the tick");
+    if (credit_now() != CreditBottom + 1) fail($sformatf("training ack at credit %0d", credit_now()));
+    if (n_host - host_before < 20) fail("host traffic stopped while the training request waited");
+    wait_cycles(100);
+    phymstr_req <= 1'b0;
+    traffic_en = 0;
+    wait_cycles(100);
+  endtask
+
+  // Ticks in a training window are dropped, except one the request falls
+  // within four cycles of
+  task automatic case_training_drop(int release_after);
+    int ticks_before;
+    int dropped_before;
+    int returned_before;
+    int credit_before;
+    reset_dut();
+    bring_up();
+    queue_empty <= 1'b1;
+    wait_cycles(300);
+    queue_empty <= 1'b0;
+    phymstr_type <= 2'd3;
+    phymstr_req  <= 1'b1;
+    wait_ack(0, 3 * int'(cfg.t_refi), "training phymstr");
+    ticks_before    = n_ticks;
+    dropped_before  = n_dropped;
+    returned_before = n_returned;
+    credit_before   = credit_now();
+    wait_cycles(3 * int'(cfg.t_refi) + 10);
+    while (!(last_dropped && refi_seen == release_after - 1)) @(posedge clk);
+    phymstr_req <= 1'b0;
+    wait_cycles(10);
+    if (n_dropped - dropped_before < 3) fail($sformatf("%0d ticks dropped", n_dropped - dropped_before));
+    if (release_after <= 4) begin
+      if (n_returned - returned_before != 1) fail("tick at the release not counted");
+      if (credit_now() != credit_before + 1) fail("credit not raised by the tick at the release");
+    end else if (n_returned != returned_before) begin
+      fail("tick counted after four cycles of request");
+    end
+    if (n_ticks - ticks_before != n_returned - returned_before) fail("tick counted in a training window");
+    wait_cycles(100);
   endtask
 
   // Update window: no PREA, no refresh, acknowledged once the data path is idle
@@ -1161,6 +1290,8 @@ module tb_cpt_mcs_ref;
     n_refresh_events = 0;
     n_late = 0;
     n_host = 0;
+    n_dropped = 0;
+    n_returned = 0;
 
     case_stale_request();
     case_stale_one(0);
@@ -1172,6 +1303,11 @@ module tb_cpt_mcs_ref;
     case_phymstr(2'd0, 40);
     case_phymstr(2'd1, 700);
     case_training();
+    case_first_tick();
+    case_training_wait();
+    case_training_drop(1);
+    case_training_drop(4);
+    case_training_drop(5);
     case_phyupd();
     case_both_requests();
     case_abort();
