@@ -141,12 +141,14 @@ Weaknesses:
   ``RD_SLACK`` cycles of each other can put one read's data into the other's
   response, as the specification says.
 * A poisoned beat with one more bit flipped can decode as corrected.
-* The reference model applies an injection to the next write it accepts, the
-  design to the next write burst it sends, so injection tests keep a single
-  write in flight.
-* The host model does not check that ``valid`` never waits for ``ready``; the
-  APB model counts no errors of its own, so a failed check in it shows as a
-  failed run rather than in the test's summary.
+* The reference model finds an injected burst by its data among the states
+  the queued writes of its address may give. Two queued writes of one address
+  that would leave the same burst cannot be told apart, and the model then
+  takes the address as unknown and counts the injection as not placed
+  (``mcs_ecc_inject_many`` requires none).
+* The host model's check that ``valid`` never waits for ``ready`` runs only
+  where a test holds both readies low for stretches (``mcs_host_stall``),
+  because a stretch must outlast the longest response of the traffic.
 * The message model leaves out decode errors, empty-mask writes, the scrub
   reserve and the read path's resynchronization; the pipeline model leaves
   out a second write entry, scrubs, ZQ, MRS and the firmware queue.

@@ -45,6 +45,8 @@ module cpt_mcs_apb_bfm
   int n_reads = 0;
   int n_slverr = 0;
   int n_wait_states = 0;
+  int n_errors = 0;
+  string first_error = "";
 
   semaphore bus = new(1);
   int edges_out_of_reset = 0;
@@ -64,6 +66,13 @@ module cpt_mcs_apb_bfm
     pstrb_o   = '0;
     pprot_o   = '0;
   end
+
+  // A failed check of this model, counted for the test's summary
+  function automatic void fail(string message);
+    n_errors++;
+    if (first_error == "") first_error = message;
+    $error("%s", message);
+  endfunction
 
   // One transfer, setup then access, with a bound on PREADY
   task automatic transfer(input bit write_access, input reg_addr_t addr, input reg_data_t wdata,
@@ -89,24 +98,24 @@ module cpt_mcs_apb_bfm
       if (pready_i === 1'b1) begin
         rdata = prdata_i;
         err   = (pslverr_i === 1'b1);
-        if ($isunknown(pslverr_i)) $error("APB %s: PSLVERR unknown", reg_name(addr));
+        if ($isunknown(pslverr_i)) fail($sformatf("APB %s: PSLVERR unknown", reg_name(addr)));
         if (!write_access && $isunknown(prdata_i))
-          $error("APB read %s: PRDATA unknown (%h)", reg_name(addr), prdata_i);
+          fail($sformatf("APB read %s: PRDATA unknown (%h)", reg_name(addr), prdata_i));
         break;
       end
-      if (pready_i !== 1'b0) $error("APB %s: PREADY unknown", reg_name(addr));
+      if (pready_i !== 1'b0) fail($sformatf("APB %s: PREADY unknown", reg_name(addr)));
       waits++;
       if (waits >= ready_timeout) begin
-        $error("APB %s at 0x%03h: no PREADY in %0d cycles", write_access ? "write" : "read", addr,
-               ready_timeout);
+        fail($sformatf("APB %s at 0x%03h: no PREADY in %0d cycles", write_access ? "write" : "read", addr,
+               ready_timeout));
         break;
       end
     end
     if (waits > 0 && waits < ready_timeout) begin
       n_wait_states += waits;
       if (expect_no_wait)
-        $error("APB %s: PREADY came after %0d wait states, the port answers in one cycle",
-               reg_name(addr), waits);
+        fail($sformatf("APB %s: PREADY came after %0d wait states, the port answers in one cycle",
+               reg_name(addr), waits));
     end
     psel_o    <= 1'b0;
     penable_o <= 1'b0;
@@ -135,14 +144,14 @@ module cpt_mcs_apb_bfm
   task automatic wr(input reg_addr_t addr, input reg_data_t data);
     bit err;
     write(addr, data, err);
-    if (err) $error("APB write %s = 0x%08h: PSLVERR", reg_name(addr), data);
+    if (err) fail($sformatf("APB write %s = 0x%08h: PSLVERR", reg_name(addr), data));
   endtask
 
   // Read that must not fail
   task automatic rd(input reg_addr_t addr, output reg_data_t data);
     bit err;
     read(addr, data, err);
-    if (err) $error("APB read %s: PSLVERR", reg_name(addr));
+    if (err) fail($sformatf("APB read %s: PSLVERR", reg_name(addr)));
   endtask
 
   // Read and compare the bits under mask
@@ -151,8 +160,8 @@ module cpt_mcs_apb_bfm
     reg_data_t data;
     rd(addr, data);
     if ((data & mask) !== (expected & mask))
-      $error("APB read %s: 0x%08h, expected 0x%08h under mask 0x%08h", reg_name(addr), data,
-             expected, mask);
+      fail($sformatf("APB read %s: 0x%08h, expected 0x%08h under mask 0x%08h", reg_name(addr), data,
+             expected, mask));
   endtask
 
   // Read-modify-write of a field
@@ -173,7 +182,7 @@ module cpt_mcs_apb_bfm
       if (status[CmdqStatusCountLsb+:4] < CmdqEntries) break;
       polls++;
       if (polls >= poll_limit) begin
-        $error("firmware queue stayed full for %0d polls", poll_limit);
+        fail($sformatf("firmware queue stayed full for %0d polls", poll_limit));
         return;
       end
     end
@@ -191,13 +200,13 @@ module cpt_mcs_apb_bfm
       if (status[CmdqStatusCountLsb+:4] == 0 && !status[CmdqStatusBusy]) break;
       polls++;
       if (polls >= poll_limit) begin
-        $error("firmware queue not done after %0d polls (CMDQ_STATUS 0x%08h)", poll_limit, status);
+        fail($sformatf("firmware queue not done after %0d polls (CMDQ_STATUS 0x%08h)", poll_limit, status));
         return;
       end
     end
     rd(RegIrqStatus, status);
     if (!status[IrqCmdqDoneBit])
-      $error("firmware queue empty and idle but IRQ_STATUS.CMDQ_DONE is clear (0x%08h)", status);
+      fail($sformatf("firmware queue empty and idle but IRQ_STATUS.CMDQ_DONE is clear (0x%08h)", status));
     wr(RegIrqStatus, reg_data_t'(1) << IrqCmdqDoneBit);
   endtask
 

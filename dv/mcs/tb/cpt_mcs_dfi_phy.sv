@@ -79,6 +79,7 @@ module cpt_mcs_dfi_phy
   bit check_refresh_gap = 0;  // also no more than 9 tREFI between two REFs
   bit idle_data_random = 1;  // random read data on phases without valid
   bit demote_errors = 0;  // violations become notes (the model's own self-test)
+  bit log_bursts = 0;  // keep each stored write burst in burst_log for the bench
 
   // PHY side of the windows
   int grant_bound = 20_000;  // cycles a request stays up without acknowledge
@@ -103,6 +104,7 @@ module cpt_mcs_dfi_phy
   int n_nop = 0;
   int n_phy_ref = 0;
   int n_violations = 0;
+  int n_refresh_errors = 0;  // nine owed, or a gap past nine tREFI
   int n_phymstr_windows = 0;
   int n_phyupd_windows = 0;
   int n_grant_skips = 0;
@@ -165,6 +167,12 @@ module cpt_mcs_dfi_phy
   // Storage, one burst per bank, row and burst column
   burst_t mem[loc_key_t];
   bit mem_written[loc_key_t];
+
+  typedef struct {
+    loc_key_t key;
+    burst_t   beats;
+  } burst_rec_t;
+  burst_rec_t burst_log[$];
 
   // Data path
   typedef struct {
@@ -747,6 +755,7 @@ module cpt_mcs_dfi_phy
         violation("write data", $sformatf("unknown bits in the burst of cycle %0d", cyc));
       mem[wr_due[cyc].key] = beats;
       mem_written[wr_due[cyc].key] = 1;
+      if (log_bursts) burst_log.push_back('{key: wr_due[cyc].key, beats: beats});
       classify_write(beats, wr_due[cyc].issue);
     end
     if (due) wr_due.delete(cyc);
@@ -976,6 +985,7 @@ module cpt_mcs_dfi_phy
       ref_balance--;
       ref_next_tick += t_refi;
       if (ref_balance < -8) begin
+        n_refresh_errors++;
         violation("refresh interval", $sformatf(
                   "nine refreshes owed at %s, the last REF at clock %0d", clock_text(now),
                   ref_any));
@@ -983,6 +993,7 @@ module cpt_mcs_dfi_phy
       end
     end
     if (check_refresh_gap && now - ref_anchor > 9 * t_refi) begin
+      n_refresh_errors++;
       violation("refresh gap", $sformatf("no REF for %0d clocks up to %s, at most %0d allowed",
                                          now - ref_anchor, clock_text(now), 9 * t_refi));
       ref_anchor = now;
@@ -1129,7 +1140,8 @@ module cpt_mcs_dfi_phy
     phymstr_request(kind);
     phymstr_wait_grant(granted);
     if (!granted) begin
-      $error("PHY-master request of type %0d not acknowledged in %0d cycles", kind, grant_bound);
+      violation("grant", $sformatf("PHY-master request of type %0d not acknowledged in %0d cycles",
+                                   kind, grant_bound));
       return;
     end
     for (int count = 0; count < hold_cycles; count++) begin
@@ -1179,7 +1191,7 @@ module cpt_mcs_dfi_phy
     phyupd_request();
     phyupd_wait_grant(granted);
     if (!granted) begin
-      $error("update request not acknowledged in %0d cycles", grant_bound);
+      violation("grant", $sformatf("update request not acknowledged in %0d cycles", grant_bound));
       return;
     end
     wait_cycles(hold_cycles);

@@ -17,8 +17,10 @@
 //   store(addr_t addr, burst_t beats)                   mirror a burst placed in the rank model
 //   allow_timeout(addr_t addr, bit allow)               read path broken on purpose for addr
 //   allow_timeout_all(bit allow)                        the same for every address
-//   inject_next_write(int beat, beat_t bits)            ECC_INJ one-shot on the next write
+//   inject_next_write(int beat, beat_t bits)            ECC_INJ one-shot on the next write burst
 //   inject_every_write(int beat, beat_t bits)           ECC_INJ.CONTINUOUS, until inject_off()
+//   tie_bursts(bit on)                                  the bench reports every write burst
+//   write_burst(dram_key_t key, burst_t seen) -> string the burst that left on DFI; "" or a mismatch
 //   settle(addr_t addr), quiet()                        no write to addr (to anything) is queued
 //   reset_seen()                                        the block was reset: queued writes lost,
 //                                                       map, scrub and injection back to reset values
@@ -26,9 +28,12 @@
 //   predict(addr_t addr, output data_t, output rsp_status_e) -> bit   1 when one outcome
 //   stored_beats(addr_t addr, output burst_t) -> bit    1 when the stored burst is known
 // Flip and store only a quiescent address. Arm an injection only with no write
-// burst pending (fills and scrub write-backs included) and write the injected
-// address again only after settle or quiet: until then a forward of the clean
-// data is also accepted. Uncertainty left by allow_timeout stays after the flag
+// burst pending (fills and scrub write-backs included). With tie_bursts set,
+// the injection goes to the burst that leaves first, found by its data among
+// the states the queued writes of its address may give; reads of that address
+// still owed then take the injected state, and a forward of the clean data
+// stays accepted. Without it, the injection goes to the next write accepted,
+// and the injected address is written again only after settle or quiet. Uncertainty left by allow_timeout stays after the flag
 // clears, until a full write, or a read whose response rules states out.
 
 package cpt_mcs_dv_pkg;
@@ -222,6 +227,17 @@ package cpt_mcs_dv_pkg;
     bit          cleaned;
   } read_outcome_t;
 
+  typedef class cpt_mcs_txn;
+
+  // A host write accepted whose burst has not been seen on DFI
+  class cpt_mcs_queued;
+    int unsigned seq;
+    data_t       data;
+    mask_t       mask;
+    bit          timeout;
+    line_state_t after[$];
+  endclass
+
   // Model state of one DRAM burst location
   class cpt_mcs_line;
     line_state_t states[$];
@@ -232,6 +248,13 @@ package cpt_mcs_dv_pkg;
     bit          history_trimmed;
     bit          unknown;
     int unsigned version;
+    // Writes not yet seen on DFI, oldest first, and the states ahead of them
+    int unsigned   writes;
+    cpt_mcs_queued queued[$];
+    line_state_t   base[$];
+    bit            queued_trimmed;
+    // Reads owed, predicted at acceptance
+    cpt_mcs_txn    readers[$];
   endclass
 
   // One host request, from the task call to its response
@@ -253,6 +276,7 @@ package cpt_mcs_dv_pkg;
     bit              timeout_ok;
     dram_key_t       key;
     int unsigned     version;
+    int unsigned     wseq;
 
     function string describe_expected();
       string text;
@@ -290,6 +314,8 @@ package cpt_mcs_dv_pkg;
     bit          inject_every = 1'b0;
     int          inject_beat = 0;
     beat_t       inject_bits = '0;
+    bit          bursts_tied = 1'b0;
+    int unsigned max_queued = 64;
 
     int unsigned max_states = 16;
     int unsigned max_history = 64;
@@ -303,6 +329,8 @@ package cpt_mcs_dv_pkg;
     int unsigned n_decode_errors = 0;
     int unsigned n_injected = 0;
     int unsigned n_pruned = 0;
+    int unsigned n_bursts = 0;
+    int unsigned n_inject_lost = 0;
 
     function void set_map(bit stream, bit hash, bit rows_128k);
       map_stream = stream;
@@ -445,6 +473,7 @@ package cpt_mcs_dv_pkg;
         write_line(line_of(txn.key), txn.key, txn.req.data, txn.req.mask);
       end else begin
         predict_read(txn);
+        if (bursts_tied) register_read(line_of(txn.key), txn);
       end
     endfunction
 
@@ -464,6 +493,7 @@ package cpt_mcs_dv_pkg;
       line.views.delete();
 
       timeout = timeout_all || timeout_keys.exists(key);
+      if (bursts_tied) queue_write(line, data, mask, timeout);
       if (&mask) begin
         next.push_back(clean_state(data, '1));
         line.unknown = 1'b0;
@@ -472,7 +502,7 @@ package cpt_mcs_dv_pkg;
         foreach (line.states[i]) merge_partial(line.states[i], data, mask, timeout, next);
       end
 
-      if (inject_armed) begin
+      if (inject_armed && !bursts_tied) begin
         foreach (next[i]) begin
           line.views.push_back(next[i]);
           next[i].beats[inject_beat] ^= inject_bits;
@@ -481,6 +511,179 @@ package cpt_mcs_dv_pkg;
         n_injected++;
       end
       set_states(line, next);
+      if (bursts_tied) line.queued[$].after = line.states;
+    endfunction
+
+    function void queue_write(cpt_mcs_line line, data_t data, mask_t mask, bit timeout);
+      cpt_mcs_queued entry;
+      if (line.queued.size() == 0) line.base = line.states;
+      if (line.queued.size() >= max_queued) begin
+        line.base = line.queued[0].after;
+        void'(line.queued.pop_front());
+        line.queued_trimmed = 1'b1;
+      end
+      line.writes++;
+      entry = new();
+      entry.seq = line.writes;
+      entry.data = data;
+      entry.mask = mask;
+      entry.timeout = timeout;
+      line.queued.push_back(entry);
+    endfunction
+
+    // Write bursts seen on DFI
+
+    function void register_read(cpt_mcs_line line, cpt_mcs_txn txn);
+      if (line.readers.size() >= 8) begin
+        cpt_mcs_txn kept[$];
+        foreach (line.readers[r]) if (!line.readers[r].done) kept.push_back(line.readers[r]);
+        line.readers = kept;
+      end
+      line.readers.push_back(txn);
+    endfunction
+
+    function void tie_bursts(bit on);
+      bursts_tied = on;
+    endfunction
+
+    function line_state_t inject_state(line_state_t state);
+      state.beats[inject_beat] ^= inject_bits;
+      return state;
+    endfunction
+
+    // Bytes the state does not know were zero before encoding, so only their
+    // data bits are left out, and the check byte of a beat that has any
+    function bit burst_matches(line_state_t state, burst_t seen, bit injected);
+      burst_t expected;
+      data_t  known_bits;
+      expected = injected ? inject_state(state).beats : state.beats;
+      known_bits = mask_bits(state.known);
+      for (int beat = 0; beat < BurstBeats; beat++) begin
+        beat_t care;
+        care = {{CheckW{&state.known[beat*4+:4]}}, known_bits[beat*BeatDataW+:BeatDataW]};
+        if (((expected[beat] ^ seen[beat]) & care) != '0) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    // Index of the oldest queued write whose states hold the burst, -1 for
+    // a scrub write-back of the stored burst, -2 for none and -3 when
+    // several writes match
+    function int find_burst(cpt_mcs_line line, burst_t seen, bit injected, output line_state_t state);
+      int          found;
+      line_state_t base[$];
+      found = -2;
+      base = line.queued.size() != 0 ? line.base : line.states;
+      if (scrub_on) begin
+        foreach (base[i]) begin
+          if (is_corrected(base[i]) && burst_matches(cleaned_state(base[i]), seen, injected)) begin
+            state = cleaned_state(base[i]);
+            found = -1;
+          end
+        end
+      end
+      foreach (line.queued[j]) begin
+        foreach (line.queued[j].after[i]) begin
+          if (burst_matches(line.queued[j].after[i], seen, injected)) begin
+            if (found != -2 && found != j) return -3;
+            state = line.queued[j].after[i];
+            found = j;
+          end
+        end
+      end
+      return found;
+    endfunction
+
+    // Queued writes behind the injected burst, taken again over its state
+    function void replay(cpt_mcs_line line, line_state_t start);
+      line_state_t current[$];
+      current.push_back(start);
+      foreach (line.queued[j]) begin
+        line_state_t next[$];
+        if (&line.queued[j].mask) begin
+          next.push_back(clean_state(line.queued[j].data, '1));
+        end else begin
+          foreach (current[i]) begin
+            merge_partial(current[i], line.queued[j].data, line.queued[j].mask,
+                          line.queued[j].timeout, next);
+          end
+        end
+        line.queued[j].after = next;
+        current = next;
+      end
+      set_states(line, current);
+    endfunction
+
+    // Owed reads accepted behind the injected write read the DRAM after its
+    // burst, or take the clean data from the queue, so both stay accepted
+    function void repredict(cpt_mcs_line line, int unsigned first_seq, line_state_t start);
+      cpt_mcs_txn kept[$];
+      foreach (line.readers[r]) begin
+        cpt_mcs_txn  txn;
+        line_state_t states[$];
+        txn = line.readers[r];
+        if (txn.done) continue;
+        kept.push_back(txn);
+        if (txn.wseq < first_seq || txn.any_ecc) continue;
+        states.push_back(start);
+        foreach (line.queued[j]) if (line.queued[j].seq <= txn.wseq) states = line.queued[j].after;
+        foreach (txn.outcomes[i]) txn.outcomes[i].state_index = -1;
+        foreach (states[i]) add_outcomes(txn, states[i], -1);
+      end
+      line.readers = kept;
+    endfunction
+
+    function string write_burst(dram_key_t key, burst_t seen);
+      cpt_mcs_line line;
+      line_state_t state;
+      int          found;
+      int unsigned first_seq;
+
+      if (!bursts_tied) return "";
+      n_bursts++;
+      line = line_of(key);
+      found = find_burst(line, seen, inject_armed, state);
+
+      if (!inject_armed) begin
+        if (found >= 0) repeat (found + 1) void'(line.queued.pop_front());
+        if (line.queued.size() == 0) begin
+          line.base.delete();
+          line.queued_trimmed = 1'b0;
+          if (found >= 0) line.views.delete();
+        end
+        return "";
+      end
+
+      inject_armed = inject_every;
+      n_injected++;
+      line.version++;
+      if (found < -1) begin
+        n_inject_lost++;
+        line.queued.delete();
+        line.base.delete();
+        if (found == -3 || line.queued_trimmed || line.unknown) begin
+          line.unknown = 1'b1;
+          return "";
+        end
+        line.unknown = 1'b1;
+        return $sformatf("injected burst to bank %0d row %05h column %02h matches no write the model holds for it",
+                         key[AddrW-1-:BankW], key[ColW+:RowW], key[ColW-1:0]);
+      end
+
+      // Reads accepted later may still take the clean data of a write
+      // queued behind the burst from the queue
+      first_seq = found >= 0 ? line.queued[found].seq : 0;
+      line.views.delete();
+      foreach (line.queued[j]) begin
+        if (j > found) foreach (line.queued[j].after[i]) line.views.push_back(line.queued[j].after[i]);
+      end
+      repeat (found + 1) void'(line.queued.pop_front());
+      state = inject_state(state);
+      replay(line, state);
+      line.base.delete();
+      if (line.queued.size() != 0) line.base.push_back(state);
+      repredict(line, first_seq, state);
+      return "";
     endfunction
 
     function void add_outcomes(cpt_mcs_txn txn, line_state_t state, int state_index);
@@ -526,6 +729,7 @@ package cpt_mcs_dv_pkg;
 
       line = lines[txn.key];
       txn.version = line.version;
+      txn.wseq = line.writes;
       txn.any_ecc = line.unknown;
       foreach (line.states[i]) add_outcomes(txn, line.states[i], i);
       foreach (line.views[i]) add_outcomes(txn, line.views[i], -1);
@@ -601,6 +805,7 @@ package cpt_mcs_dv_pkg;
       line.views.delete();
       line.history.delete();
       line.history_trimmed = 1'b0;
+      forget_queue(line);
       foreach (line.states[i]) begin
         next.push_back(line.states[i]);
         if (scrub_on && is_corrected(line.states[i])) next.push_back(cleaned_state(line.states[i]));
@@ -622,6 +827,7 @@ package cpt_mcs_dv_pkg;
       line.views.delete();
       line.history.delete();
       line.history_trimmed = 1'b0;
+      forget_queue(line);
       line.unknown = 1'b0;
       state.beats = beats;
       state.known = '1;
@@ -660,16 +866,25 @@ package cpt_mcs_dv_pkg;
       inject_every = 1'b0;
     endfunction
 
+    function void forget_queue(cpt_mcs_line line);
+      line.queued.delete();
+      line.base.delete();
+      line.queued_trimmed = 1'b0;
+      line.readers.delete();
+    endfunction
+
     function void settle(addr_t addr);
       dram_key_t key;
       key = key_of(addr);
       if (!lines.exists(key)) return;
+      forget_queue(lines[key]);
       lines[key].views.delete();
       foreach (lines[key].states[i]) lines[key].states[i].poison_mask = '0;
     endfunction
 
     function void quiet();
       foreach (lines[key]) begin
+        forget_queue(lines[key]);
         lines[key].views.delete();
         lines[key].history.delete();
         lines[key].history_trimmed = 1'b0;
@@ -687,6 +902,7 @@ package cpt_mcs_dv_pkg;
         line = lines[key];
         line.version++;
         line.views.delete();
+        forget_queue(line);
         if (line.history_trimmed) line.unknown = 1'b1;
         incoming = line.history;
         foreach (line.states[i]) incoming.push_back(line.states[i]);

@@ -3,6 +3,10 @@
 // Knobs (set any time): req_gap_pct (chance of an idle cycle before a queued
 // request, 0), rsp_ready_pct and ack_ready_pct (100 = always ready), verbose,
 // soft_errors (mismatches as warnings, for checker self-tests only).
+// stall_cycles and stall_gap (0 = off): both readies are held low for
+// stall_cycles, then run by their pct for stall_gap, and so on. A channel that
+// owed a response at the start of such a stretch must raise valid within it,
+// so stall_cycles must exceed the longest response time of the test's traffic.
 // Tasks and functions:
 //   read(addr_t addr), write(addr_t addr, data_t data, mask_t mask)    queue, id from a rolling counter
 //   read_id(id_t id, addr_t addr), write_id(id_t id, addr_t addr, data_t data, mask_t mask)
@@ -15,7 +19,9 @@
 //                                  reset; call it before traffic restarts, never during it)
 //   report(), final_check()        summary line; $error for anything still owed
 // Counters: n_sent, n_reads_sent, n_writes_sent, n_rsp, n_ack, n_errors, n_lost_at_reset,
-// rsp_count[status], ack_decode_errors. Read latency (cycles from the request
+// rsp_count[status], ack_decode_errors, n_rule_errors (channel rules, included in
+// n_errors), n_stalls and n_stalls_owed (stretches checked, and those that began with a
+// response owed); first_error keeps the first message. Read latency (cycles from the request
 // handshake to the first cycle of response valid): latency_min, latency_max, latency_sum,
 // latency_count, latency_mean(). Reference model handle: tlm (see cpt_mcs_dv_pkg).
 
@@ -44,6 +50,8 @@ module cpt_mcs_host_bfm
   int ack_ready_pct = 100;
   bit verbose = 1'b0;
   bit soft_errors = 1'b0;
+  int stall_cycles = 0;
+  int stall_gap = 0;
 
   cpt_mcs_tlm tlm = new();
 
@@ -54,6 +62,10 @@ module cpt_mcs_host_bfm
   int unsigned n_rsp = 0;
   int unsigned n_ack = 0;
   int unsigned n_errors = 0;
+  int unsigned n_rule_errors = 0;
+  int unsigned n_stalls = 0;
+  int unsigned n_stalls_owed = 0;
+  string       first_error = "";
   int unsigned n_lost_at_reset = 0;
   int unsigned rsp_count[NumStatus] = '{default: 0};
   int unsigned ack_decode_errors = 0;
@@ -80,6 +92,14 @@ module cpt_mcs_host_bfm
   wr_ack_t         ack_last;
   longint unsigned rsp_valid_cycle = 0;
 
+  // Ready stretches
+  int stall_left = 0;
+  int run_left = 0;
+  bit rsp_owed_at_stall = 1'b0;
+  bit ack_owed_at_stall = 1'b0;
+  bit rsp_seen_in_stall = 1'b0;
+  bit ack_seen_in_stall = 1'b0;
+
   initial begin
     req_valid_o = 1'b0;
     req_o = '0;
@@ -89,6 +109,7 @@ module cpt_mcs_host_bfm
 
   function automatic void fail(string message);
     n_errors++;
+    if (first_error == "") first_error = message;
     if (soft_errors) $warning("%m: %s", message);
     else $error("%m: %s", message);
   endfunction
@@ -181,8 +202,8 @@ module cpt_mcs_host_bfm
   endtask
 
   function automatic void report();
-    $display("%m: sent %0d (%0d reads, %0d writes), %0d responses, %0d acks, %0d errors, read latency min %0d max %0d mean %0.1f",
-             n_sent, n_reads_sent, n_writes_sent, n_rsp, n_ack, n_errors,
+    $display("%m: sent %0d (%0d reads, %0d writes), %0d responses, %0d acks, %0d errors (%0d channel rules), %0d ready stretches, read latency min %0d max %0d mean %0.1f",
+             n_sent, n_reads_sent, n_writes_sent, n_rsp, n_ack, n_errors, n_rule_errors, n_stalls,
              latency_count == 0 ? 0 : latency_min, latency_max, latency_mean());
   endfunction
 
@@ -305,32 +326,82 @@ module cpt_mcs_host_bfm
   // Channel rules
   // ---------------------------------------------------------------------------
 
+  function automatic void rule_fail(string message);
+    n_rule_errors++;
+    fail(message);
+  endfunction
+
   function automatic void check_channels();
     if ($isunknown({req_ready_i, rsp_valid_i, ack_valid_i})) begin
-      fail($sformatf("unknown handshake input: req_ready %b rsp_valid %b ack_valid %b", req_ready_i,
+      rule_fail($sformatf("unknown handshake input: req_ready %b rsp_valid %b ack_valid %b", req_ready_i,
                      rsp_valid_i, ack_valid_i));
     end
     if (rsp_valid_i === 1'b1 && $isunknown({rsp_i.id, rsp_i.status})) begin
-      fail($sformatf("read response with unknown id or status: id %h status %h", rsp_i.id, rsp_i.status));
+      rule_fail($sformatf("read response with unknown id or status: id %h status %h", rsp_i.id, rsp_i.status));
     end
     if (ack_valid_i === 1'b1 && $isunknown(ack_i)) begin
-      fail($sformatf("write ack with unknown id or status: %h", ack_i));
+      rule_fail($sformatf("write ack with unknown id or status: %h", ack_i));
     end
 
     if (rsp_stalled) begin
-      if (rsp_valid_i !== 1'b1) fail($sformatf("rsp_valid fell before ready, id %02h", rsp_last.id));
+      if (rsp_valid_i !== 1'b1) rule_fail($sformatf("rsp_valid fell before ready, id %02h", rsp_last.id));
       else if (rsp_i !== rsp_last) begin
-        fail($sformatf("read response changed while stalled: id %02h status %s data %h became id %02h status %s data %h",
+        rule_fail($sformatf("read response changed while stalled: id %02h status %s data %h became id %02h status %s data %h",
                        rsp_last.id, rsp_last.status.name(), rsp_last.data, rsp_i.id, rsp_i.status.name(),
                        rsp_i.data));
       end
     end
     if (ack_stalled) begin
-      if (ack_valid_i !== 1'b1) fail($sformatf("ack_valid fell before ready, id %02h", ack_last.id));
+      if (ack_valid_i !== 1'b1) rule_fail($sformatf("ack_valid fell before ready, id %02h", ack_last.id));
       else if (ack_i !== ack_last) begin
-        fail($sformatf("write ack changed while stalled: %h became %h", ack_last, ack_i));
+        rule_fail($sformatf("write ack changed while stalled: %h became %h", ack_last, ack_i));
       end
     end
+  endfunction
+
+  // A response the block holds is offered whatever ready does, so a channel
+  // that owed one through a whole stretch of ready low must have raised valid
+  function automatic void end_stall();
+    n_stalls++;
+    if (rsp_owed_at_stall || ack_owed_at_stall) n_stalls_owed++;
+    if (rsp_owed_at_stall && !rsp_seen_in_stall) begin
+      rule_fail($sformatf("rsp_valid stayed low through %0d cycles of rsp_ready low with %0d reads owed (oldest id %02h): valid waits for ready",
+                          stall_cycles, rd_owed.size(), rd_owed.size() != 0 ? rd_owed[0].req.id : 0));
+    end
+    if (ack_owed_at_stall && !ack_seen_in_stall) begin
+      rule_fail($sformatf("ack_valid stayed low through %0d cycles of ack_ready low with %0d writes owed: valid waits for ready",
+                          stall_cycles, wr_owed.size()));
+    end
+  endfunction
+
+  // Next readies, low for the whole of a stretch
+  function automatic void drive_ready();
+    bit hold;
+    hold = 1'b0;
+    if (stall_cycles > 0) begin
+      if (stall_left > 0) begin
+        rsp_seen_in_stall |= (rsp_valid_i === 1'b1);
+        ack_seen_in_stall |= (ack_valid_i === 1'b1);
+        stall_left--;
+        if (stall_left == 0) begin
+          end_stall();
+          run_left = stall_gap;
+        end else begin
+          hold = 1'b1;
+        end
+      end else if (run_left > 0) begin
+        run_left--;
+      end else begin
+        stall_left = stall_cycles;
+        rsp_owed_at_stall = rd_owed.size() != 0;
+        ack_owed_at_stall = wr_owed.size() != 0;
+        rsp_seen_in_stall = 1'b0;
+        ack_seen_in_stall = 1'b0;
+        hold = 1'b1;
+      end
+    end
+    rsp_ready_o <= !hold && ($urandom_range(99) < rsp_ready_pct);
+    ack_ready_o <= !hold && ($urandom_range(99) < ack_ready_pct);
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -352,6 +423,8 @@ module cpt_mcs_host_bfm
       end
       rsp_stalled = 1'b0;
       ack_stalled = 1'b0;
+      stall_left = 0;
+      run_left = 0;
       req_valid_o <= 1'b0;
       rsp_ready_o <= 1'b0;
       ack_ready_o <= 1'b0;
@@ -395,8 +468,7 @@ module cpt_mcs_host_bfm
       req_valid_o <= (current != null);
       if (current != null) req_o <= current.req;
 
-      rsp_ready_o <= ($urandom_range(99) < rsp_ready_pct);
-      ack_ready_o <= ($urandom_range(99) < ack_ready_pct);
+      drive_ready();
     end
   end
 

@@ -1270,9 +1270,24 @@ module tb_mcs
     else u_phy.phyupd_release();
   endtask
 
+  // Acknowledge of a raised request, the request withdrawn at the bound
+  task automatic phy_wait_grant(bit mstr, int bound, output bit granted);
+    if (mstr) u_phy.phymstr_wait_grant(granted, bound);
+    else u_phy.phyupd_wait_grant(granted, bound);
+  endtask
+
+  // Refreshes the rank owes by its own count, and its retention errors
+  function automatic int models_rank_owed();
+    return -u_phy.ref_balance;
+  endfunction
+
+  function automatic int models_rank_refresh_errors();
+    return u_phy.n_refresh_errors;
+  endfunction
+
   // Errors counted by the models
   function automatic longint model_errors();
-    return longint'(u_host.n_errors) + longint'(u_phy.n_violations);
+    return longint'(u_host.n_errors) + longint'(u_phy.n_violations) + longint'(u_apb.n_errors);
   endfunction
 
   // Requests, with an id from the host model or an explicit one
@@ -1314,6 +1329,36 @@ module tb_mcs
 
   task automatic host_gap(int unsigned pct);
     u_host.req_gap_pct = pct;
+  endtask
+
+  // Both readies low for stretches of low_cycles, every low_cycles + gap_cycles
+  task automatic host_stall(int unsigned low_cycles, int unsigned gap_cycles);
+    u_host.stall_cycles = low_cycles;
+    u_host.stall_gap = gap_cycles;
+  endtask
+
+  task automatic host_stall_counts(output int unsigned stretches, output int unsigned owed);
+    stretches = u_host.n_stalls;
+    owed = u_host.n_stalls_owed;
+  endtask
+
+  // ECC_INJ in the reference model: once or continuous, or off
+  task automatic models_inject(bit continuous, int unsigned beat, logic [39:0] bits);
+    if (continuous) u_host.tlm.inject_every_write(beat, bits);
+    else u_host.tlm.inject_next_write(beat, bits);
+  endtask
+
+  task automatic models_inject_off();
+    u_host.tlm.inject_off();
+  endtask
+
+  // Injections placed on a burst, those the model could not place, and
+  // whether one is still armed
+  task automatic models_inject_counts(output int unsigned placed, output int unsigned lost,
+                                      output bit armed);
+    placed = u_host.tlm.n_injected;
+    lost = u_host.tlm.n_inject_lost;
+    armed = u_host.tlm.inject_armed;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -1575,6 +1620,7 @@ module tb_mcs
   `include "test_reset.svh"
   `include "test_maint.svh"
   `include "test_figures.svh"
+  `include "test_win_credit.svh"
 
   task automatic finish_test();
     longint errors;
@@ -1585,8 +1631,14 @@ module tb_mcs
              mon_count[MonAct], mon_count[MonRd], mon_count[MonWr], mon_count[MonPre],
              mon_count[MonPrea], mon_count[MonRef], mon_count[MonMrs],
              mon_count[MonZqcs] + mon_count[MonZqcl]);
-    $display("[tb] errors: testbench %0d, host model %0d, PHY model %0d; %0d windows", tb_errors,
-             u_host.n_errors, u_phy.n_violations, windows_acked);
+    $display("[tb] errors: testbench %0d, host model %0d (%0d channel rules), APB model %0d, PHY model %0d; %0d windows, %0d ready stretches",
+             tb_errors, u_host.n_errors, u_host.n_rule_errors, u_apb.n_errors, u_phy.n_violations,
+             windows_acked, u_host.n_stalls);
+    $display("[tb] reference model: %0d write bursts, %0d injected, %0d injections it could not place",
+             u_host.tlm.n_bursts, u_host.tlm.n_injected, u_host.tlm.n_inject_lost);
+    if (u_host.n_errors != 0) $display("[tb] first host model error: %s", u_host.first_error);
+    if (u_apb.n_errors != 0) $display("[tb] first APB model error: %s", u_apb.first_error);
+    if (u_phy.n_violations != 0) $display("[tb] last PHY model rule broken: %s", u_phy.last_rule);
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -1654,6 +1706,8 @@ module tb_mcs
   `TB_MCS_TEST("ecc_single", test_ecc_single())
   `TB_MCS_TEST("ecc_double", test_ecc_double())
   `TB_MCS_TEST("ecc_inject", test_ecc_inject())
+  `TB_MCS_TEST("ecc_inject_many", test_ecc_inject_many())
+  `TB_MCS_TEST("host_stall", test_host_stall())
   `TB_MCS_TEST("ecc_log", test_ecc_log())
   `TB_MCS_TEST("rand_collide", test_rand_collide())
   `TB_MCS_TEST("rand_long", test_rand_long())
@@ -1674,7 +1728,25 @@ module tb_mcs
   `TB_MCS_TEST("fig_rand_mix", test_fig_rand_mix())
   `TB_MCS_TEST("fig_idle_latency", test_fig_idle_latency())
   `TB_MCS_TEST("fig_refresh", test_fig_refresh())
+  `TB_MCS_TEST("win_credit", test_win_credit())
 
 `undef TB_MCS_TEST
+
+  // Every write burst the rank stores goes to the reference model, which
+  // places ECC injections by it. These processes come after the others so
+  // that the random streams of the tests stay as they were.
+  initial begin
+    u_host.tlm.tie_bursts(1'b1);
+    u_phy.log_bursts = 1'b1;
+  end
+
+  always @(u_phy.sampled) begin
+    while (u_phy.burst_log.size() != 0) begin
+      string mismatch;
+      mismatch = u_host.tlm.write_burst(u_phy.burst_log[0].key, u_phy.burst_log[0].beats);
+      void'(u_phy.burst_log.pop_front());
+      if (mismatch != "") u_host.fail(mismatch);
+    end
+  end
 
 endmodule

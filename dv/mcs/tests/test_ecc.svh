@@ -281,3 +281,78 @@ task automatic test_ecc_log();
   expect_irq(IrqEccUncorr, 1'b0, "not raised by a corrected burst");
   wait_quiet(10000);
 endtask
+
+// Injection with many writes in flight. The reference model places each
+// injection on the write burst that leaves first on DFI, and every read of
+// the pool is checked against it.
+task automatic inject_round(addr_t pool[$], int unsigned requests);
+  for (int k = 0; k < requests; k++) begin
+    addr_t a = pool[$urandom_range(0, pool.size() - 1)];
+    if ($urandom_range(1, 100) <= 40) begin
+      host_read(a);
+    end else begin
+      mask_t m = ($urandom_range(1, 100) <= 30) ? random_partial_mask() : '1;
+      host_write(a, random_data(), m);
+    end
+  end
+endtask
+
+task automatic read_pool(addr_t pool[$]);
+  foreach (pool[i]) host_read(pool[i]);
+  wait_quiet(40000);
+endtask
+
+task automatic test_ecc_inject_many();
+  addr_t       pool[$];
+  data_t       datas[$];
+  int unsigned placed0;
+  int unsigned placed;
+  int unsigned lost;
+  bit          armed;
+  logic [39:0] bits;
+  int unsigned beat;
+
+  bring_up(CtrlReset);
+  init_bursts(48, pool, datas);
+  models_inject_counts(placed0, lost, armed);
+
+  // Once: one bit of one beat, data or check
+  for (int round = 0; round < 6; round++) begin
+    beat = $urandom_range(0, 7);
+    bits = 40'(1) << $urandom_range(0, 39);
+    reg_write(RegEccInjData, bits[31:0]);
+    reg_write(RegEccInjCheck, 32'(bits[39:32]));
+    models_inject(1'b0, beat, bits);
+    reg_write(RegEccInj, 32'(beat << 4) | 32'h1);
+    inject_round(pool, 48);
+    wait_quiet(40000);
+    expect_reg(RegEccInj, 32'(beat << 4), '1, "ECC_INJ.ENABLE cleared after one burst");
+    read_pool(pool);
+  end
+  models_inject_counts(placed, lost, armed);
+  if (placed - placed0 != 6) tb_fail($sformatf("%0d one-shot injections placed, 6 made", placed - placed0));
+
+  // Continuous: two data bits (uncorrectable), then one check bit
+  for (int round = 0; round < 2; round++) begin
+    beat = $urandom_range(0, 7);
+    bits = (round == 0) ? (40'h3 << $urandom_range(0, 30)) : (40'(1) << $urandom_range(32, 39));
+    reg_write(RegEccInjData, bits[31:0]);
+    reg_write(RegEccInjCheck, 32'(bits[39:32]));
+    models_inject(1'b1, beat, bits);
+    reg_write(RegEccInj, 32'(beat << 4) | 32'h3);
+    inject_round(pool, 64);
+    wait_quiet(40000);
+    reg_write(RegEccInj, 32'h0);
+    models_inject_off();
+    read_pool(pool);
+  end
+
+  // Clean writes after the injection stopped
+  foreach (pool[i]) host_write(pool[i], random_data(), '1);
+  wait_quiet(40000);
+  read_pool(pool);
+
+  models_inject_counts(placed, lost, armed);
+  tb_note($sformatf("%0d injected bursts, %0d the model could not place", placed - placed0, lost));
+  if (lost != 0) tb_fail($sformatf("%0d injected bursts matched no write of the model", lost));
+endtask

@@ -125,3 +125,24 @@ task automatic test_rand_map();
     tb_note($sformatf("%0d column commands mapped back to requested addresses", checked));
   end
 endtask
+
+// Both readies held low for stretches longer than any response takes: a
+// channel that owes a response must raise valid inside each stretch
+task automatic test_host_stall();
+  traffic_t    t = traffic_defaults();
+  int unsigned stretches;
+  int unsigned owed;
+
+  bring_up(CtrlReset);
+  host_stall(600, 150);
+  t.requests = 3000;
+  t.read_pct = 60;
+  t.partial_pct = 20;
+  t.span = 64'h0001_0000;
+  run_traffic(t);
+  wait_quiet(400000);
+  host_stall(0, 0);
+  host_stall_counts(stretches, owed);
+  tb_note($sformatf("%0d ready stretches, %0d of them with a response owed", stretches, owed));
+  if (owed < 5) tb_fail($sformatf("only %0d stretches began with a response owed", owed));
+endtask
