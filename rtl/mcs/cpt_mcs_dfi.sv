@@ -606,6 +606,36 @@ module cpt_mcs_dfi
   // No burst in progress across a resynchronization
   `CPT_MCS_ASSERT(NoCarryInResync, resync_q |-> !tail_busy)
 
+  `CPT_MCS_ASSERT(PopNotEmpty, pop |-> head_valid)
+
+  // Tags in push order, apart from the queue's own pointers. Sixty-four
+  // places cover the 32 in flight and the two answers on their way out.
+  localparam int unsigned SentW = InflightIdxW + 1;
+
+  rd_tag_t             sent_q        [2**SentW];
+  logic    [SentW-1:0] sent_push_q;
+  logic    [SentW-1:0] sent_answer_q;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_push) begin
+      sent_q[sent_push_q] <= push_item.tag;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_push_q   <= '0;
+      sent_answer_q <= '0;
+    end else begin
+      sent_push_q   <= sent_push_q + SentW'(rd_push);
+      sent_answer_q <= sent_answer_q + SentW'(rd_burst_o.valid);
+    end
+  end
+
+  // Every answer is the oldest tag not yet answered
+  `CPT_MCS_ASSERT(AnswerPushed, rd_burst_o.valid |-> sent_answer_q != sent_push_q)
+  `CPT_MCS_ASSERT(AnswerInOrder, rd_burst_o.valid |-> rd_burst_o.tag == sent_q[sent_answer_q])
+
   `CPT_MCS_ASSERT_KNOWN(RdBurstValidKnown, rd_burst_o.valid)
   `CPT_MCS_ASSERT_KNOWN(WdataReqKnown, wdata_req_o)
   `CPT_MCS_ASSERT_KNOWN(RdStopKnown, rd_stop_o)

@@ -585,6 +585,108 @@ module cpt_mcs_pick
   `CPT_MCS_ASSERT(AfterMaint, maint_cmd_i.valid |=> !col_issue.valid && !row_pick.valid)
   // verilog_format: on
 
+  `CPT_MCS_ASSERT(NoCmdUnknown, bank_unknown_i |-> !col_issue_o.valid && !row_pick.valid)
+  `CPT_MCS_ASSERT(MaintPassed, maint_cmd_i.valid |-> row_issue_o == maint_cmd_i)
+  `CPT_MCS_ASSERT(RowPickKind, row_pick.valid |-> row_pick.cmd inside {CmdAct, CmdPre})
+
+`ifndef SYNTHESIS
+  // Issue spacing in cycles against the timing registers. The counters
+  // saturate above every timing field.
+  localparam int unsigned SinceW = 6;
+  localparam int unsigned FawActs = 4;
+
+  typedef logic [SinceW-1:0] since_t;
+
+  since_t [NumBankGroups-1:0] since_rd_q;
+  since_t [NumBankGroups-1:0] since_wr_q;
+  since_t [NumBankGroups-1:0] since_act_q;
+  since_t [      FawActs-1:0] since_acts_q;
+  logic                       col_rd;
+  logic                       col_wr;
+  logic                       rd_spaced;
+  logic                       wr_spaced;
+  logic                       act_spaced;
+  logic                       act_from_entry;
+
+  function automatic since_t since_step(since_t since, logic issued);
+    if (issued) return since_t'(1);
+    return (since == '1) ? since : since + since_t'(1);
+  endfunction
+
+  assign col_rd = col_issue.valid && !col_issue.write;
+  assign col_wr = col_issue.valid && col_issue.write;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_rd_q   <= '1;
+      since_wr_q   <= '1;
+      since_act_q  <= '1;
+      since_acts_q <= '1;
+    end else begin
+      for (int unsigned g = 0; g < NumBankGroups; g++) begin
+        since_rd_q[g]  <= since_step(since_rd_q[g], col_rd && col_group == BgW'(g));
+        since_wr_q[g]  <= since_step(since_wr_q[g], col_wr && col_group == BgW'(g));
+        since_act_q[g] <= since_step(since_act_q[g], row_pick_act && act_group == BgW'(g));
+      end
+      if (row_pick_act) begin
+        since_acts_q[0] <= since_t'(1);
+        for (int unsigned k = 1; k < FawActs; k++) begin
+          since_acts_q[k] <= since_step(since_acts_q[k-1], 1'b0);
+        end
+      end else begin
+        for (int unsigned k = 0; k < FawActs; k++) begin
+          since_acts_q[k] <= since_step(since_acts_q[k], 1'b0);
+        end
+      end
+    end
+  end
+
+  // tWTR and tCCD before a read, tRTW and tCCD before a write, tRRD before an
+  // activate, each against every bank group
+  always_comb begin
+    rd_spaced  = 1'b1;
+    wr_spaced  = 1'b1;
+    act_spaced = since_acts_q[FawActs-1] >= since_t'(cfg_i.t_faw);
+    for (int unsigned g = 0; g < NumBankGroups; g++) begin
+      logic same;
+      same = col_group == BgW'(g);
+      rd_spaced &= since_wr_q[g] >= (same ? since_t'(cfg_i.t_wtr_l) : since_t'(cfg_i.t_wtr_s));
+      rd_spaced &= since_rd_q[g] >= (same ? since_t'(cfg_i.t_ccd_l) : since_t'(cfg_i.t_ccd_s));
+      wr_spaced &= since_rd_q[g] >= since_t'(cfg_i.t_rtw);
+      wr_spaced &= since_wr_q[g] >= (same ? since_t'(cfg_i.t_ccd_l) : since_t'(cfg_i.t_ccd_s));
+      act_spaced &= since_act_q[g] >= ((act_group == BgW'(g)) ? since_t'(cfg_i.t_rrd_l) :
+                                                                since_t'(cfg_i.t_rrd_s));
+    end
+  end
+
+  // An activate opens the row of a valid entry of its bank
+  always_comb begin
+    act_from_entry = 1'b0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      act_from_entry |= ent_valid_i[e] && ent_bank_i[e] == row_pick.bank &&
+          ent_row_i[e] == row_t'(row_pick.arg);
+    end
+  end
+
+  // The column command carries its entry's bank and kind
+  logic col_entry_match;
+
+  always_comb begin
+    col_entry_match = col_issue_o.bank == ent_bank_i[col_issue_o.entry];
+    if (col_issue_o.write) begin
+      col_entry_match &= ent_is_write(col_issue_o.entry);
+    end else begin
+      col_entry_match &= col_issue_o.kind == ent_kind_i[col_issue_o.entry];
+    end
+  end
+
+  `CPT_MCS_ASSERT(ColFromEntry, col_issue_o.valid |-> col_entry_match)
+  `CPT_MCS_ASSERT(ReadSpacing, col_rd |-> rd_spaced)
+  `CPT_MCS_ASSERT(WriteSpacing, col_wr |-> wr_spaced)
+  `CPT_MCS_ASSERT(ActSpacing, row_pick_act |-> act_spaced)
+  `CPT_MCS_ASSERT(ActFromEntry, row_pick_act |-> act_from_entry)
+`endif
+
   `CPT_MCS_ASSERT_KNOWN(RowKnown, row_issue_o.valid)
   `CPT_MCS_ASSERT_KNOWN(ColKnown, col_issue_o.valid)
 
