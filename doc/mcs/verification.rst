@@ -113,13 +113,14 @@ Integration with Catalpa-PTS
 
 ``dv/integ/`` places the scheduler in front of Catalpa-PTS: its command port
 drives Catalpa-PTS's controller port and it grants Catalpa-PTS's windows.
-Copies of Catalpa-PTS's PHY and rank models carry the scheduler's bursts
-through the trained and tracked per-bit delays, so data survives only if the
-training is right (``integ_mistrain`` puts one lane's gate outside its window
-and sees the reference model fail). Initial training runs first, then the
-scheduler's DRAM initialization, then host traffic checked by the reference
-model while Catalpa-PTS tracks drift and activates a patch. Neither block's
-RTL depends on the other.
+Catalpa-PTS's own PHY and rank models, with their ``HostData`` and
+``ZqCalibration`` parameters set, carry the scheduler's bursts and take its
+ZQ calibration. The bursts pass through the trained and tracked per-bit
+delays, so data survives only if the training is right (``integ_mistrain``
+puts one lane's gate outside its window and sees the reference model fail).
+Initial training runs first, then the scheduler's DRAM initialization, then
+host traffic checked by the reference model while Catalpa-PTS tracks drift
+and activates a patch. Neither block's RTL depends on the other.
 
 Measured results
 ----------------

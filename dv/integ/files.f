@@ -11,6 +11,6 @@ ${CPT_ROOT}/dv/mcs/tb/cpt_mcs_dv_pkg.sv
 ${CPT_ROOT}/dv/mcs/tb/cpt_mcs_regmap_pkg.sv
 ${CPT_ROOT}/dv/mcs/tb/cpt_mcs_host_bfm.sv
 ${CPT_ROOT}/dv/mcs/tb/cpt_mcs_apb_bfm.sv
-${CPT_ROOT}/dv/integ/cpt_integ_rank.sv
-${CPT_ROOT}/dv/integ/cpt_integ_phy.sv
+${CPT_ROOT}/dv/tb/cpt_ddr4_rank.sv
+${CPT_ROOT}/dv/tb/cpt_phy_model.sv
 ${CPT_ROOT}/dv/integ/tb_integ.sv

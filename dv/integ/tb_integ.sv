@@ -265,9 +265,10 @@ module tb_integ
     .ack_i      (ack)
   );
 
-  cpt_integ_phy #(
+  cpt_phy_model #(
     .NumLanes(NumLanes),
-    .NumBits (NumBits)
+    .NumBits (NumBits),
+    .HostData(1'b1)
   ) u_phy (
     .clk_i             (clk),
     .cmd_i             (model_cmd),

@@ -1,11 +1,14 @@
 // DDR4 rank: truth table decode, command timing, mode registers, banks and the
 // training-row array. The PHY model moves burst data through load_burst and store_burst.
+// With ZqCalibration set, ZQCL and ZQCS are timed and checked instead of being
+// errors, because the scheduler issues them.
 
 module cpt_ddr4_rank
   import cpt_pkg::*;
   import cpt_dv_pkg::*;
 #(
-  parameter int unsigned NumBits = MaxBits
+  parameter int unsigned NumBits = MaxBits,
+  parameter bit          ZqCalibration = 1'b0
 ) (
   input  logic                              clk_i,
   input  dfi_cmd_t [NumPhases-1:0]          cmd_i,
@@ -33,6 +36,10 @@ module cpt_ddr4_rank
   int unsigned max_ref_gap_owned = 0;
   int unsigned max_ref_gap = 0;
   int unsigned block_refreshes = 0;
+  int unsigned zq_short = 0;
+  int unsigned zq_long = 0;
+  int unsigned t_zqcs = 32;
+  int unsigned t_zqcl = 128;
   int unsigned longest_mode[3] = '{0, 0, 0};
   int unsigned mode_entries[3] = '{0, 0, 0};
   longint      mode_since[3] = '{0, 0, 0};
@@ -55,6 +62,8 @@ module cpt_ddr4_rank
   longint t_ref;
   longint t_ref_interval;
   longint t_mrs;
+  longint t_zq;
+  bit     zq_was_long;
   longint t_wl_enter;
   longint t_rdwr;
   longint t_rd_any;
@@ -86,6 +95,8 @@ module cpt_ddr4_rank
     t_ref = Never;
     t_ref_interval = 0;
     t_mrs = Never;
+    t_zq = Never;
+    zq_was_long = 1'b0;
     t_wl_enter = Never;
     t_rdwr = Never;
     t_rd_any = Never;
@@ -128,6 +139,10 @@ module cpt_ddr4_rank
     return '0;
   endfunction
 
+  function automatic void poke(int bank, int row, int col, logic [BurstBeats*NumBits-1:0] data);
+    array_mem[array_key(bank, row, col)] = data;
+  endfunction
+
   function automatic void set_mpr(int index, logic [7:0] value);
     mpr_page0[index] = value;
   endfunction
@@ -146,8 +161,13 @@ module cpt_ddr4_rank
     string name = cmd_name(op.cmd);
     if (op.cmd != CmdDes && op.cmd != CmdNop) begin
       need(now - t_ref >= timing.t_rfc, "REF", now - t_ref, timing.t_rfc, name);
+      if (ZqCalibration) begin
+        if (zq_was_long) need(now - t_zq >= t_zqcl, "ZQCL", now - t_zq, t_zqcl, name);
+        else need(now - t_zq >= t_zqcs, "ZQCS", now - t_zq, t_zqcs, name);
+      end
     end
-    if (op.cmd inside {CmdAct, CmdRd, CmdWr, CmdPre, CmdPreAll, CmdRef}) begin
+    if (op.cmd inside {CmdAct, CmdRd, CmdWr, CmdPre, CmdPreAll, CmdRef} ||
+        (ZqCalibration && op.cmd == CmdZq)) begin
       need(now - t_mrs >= timing.t_mod, "MRS (tMOD)", now - t_mrs, timing.t_mod, name);
     end
     case (op.cmd)
@@ -216,7 +236,19 @@ module cpt_ddr4_rank
           need(now - t_pre[k] >= timing.t_rp, "PRE", now - t_pre[k], timing.t_rp, name);
         end
       end
-      CmdRfu, CmdZq: fail("state", $sformatf("unexpected command %s", name));
+      CmdZq: begin
+        if (!ZqCalibration) begin
+          fail("state", $sformatf("unexpected command %s", name));
+        end else begin
+          if (!all_idle()) fail("state", "ZQ calibration with a bank open");
+          if (mr[3][2] || mr[1][7] || mr[6][7]) fail("state", "ZQ calibration in a training mode");
+          need(now - t_prea >= timing.t_rp, "PREA", now - t_prea, timing.t_rp, name);
+          for (int k = 0; k < NumBanks; k++) begin
+            need(now - t_pre[k] >= timing.t_rp, "PRE", now - t_pre[k], timing.t_rp, name);
+          end
+        end
+      end
+      CmdRfu: fail("state", $sformatf("unexpected command %s", name));
       default: ;
     endcase
   endfunction
@@ -266,6 +298,12 @@ module cpt_ddr4_rank
         mr_written[op.mr] = 1'b1;
         t_mrs = now;
         if (verbose) $display("[rank] cycle %0d: MR%0d = 0x%04h", now, op.mr, op.value);
+      end
+      CmdZq: if (ZqCalibration) begin
+        t_zq = now;
+        zq_was_long = op.ap;
+        if (op.ap) zq_long++;
+        else zq_short++;
       end
       default: ;
     endcase

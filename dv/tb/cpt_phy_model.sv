@@ -3,13 +3,18 @@
 // the bus is evaluated against the codes of that cycle and returned as one capture,
 // in order, a fixed latency later. Eyes, gate windows and leveling edges come from
 // ground-truth tables that the tests set and read back.
+// The integration bench sets HostData, and the model then also carries the
+// controller's bursts on the DFI data ports outside training. Without it those
+// ports are left open and never read.
 
 module cpt_phy_model
   import cpt_pkg::*;
   import cpt_dv_pkg::*;
 #(
   parameter int unsigned NumLanes = MaxLanes,
-  parameter int unsigned NumBits = NumLanes * LaneBits
+  parameter int unsigned NumBits = NumLanes * LaneBits,
+  parameter bit          HostData = 1'b0,
+  parameter bit          ZqCalibration = HostData
 ) (
   input  logic                               clk_i,
   input  dfi_cmd_t [NumPhases-1:0]           cmd_i,
@@ -27,7 +32,14 @@ module cpt_phy_model
 
   output logic                               cap_valid_o,
   output logic [BurstBeats-1:0][NumBits-1:0] cap_data_o,
-  output logic [NumLanes-1:0]                cap_gate_o
+  output logic [NumLanes-1:0]                cap_gate_o,
+
+  // Controller data port, two beats per phase
+  input  logic [NumPhases-1:0]                 dfi_wrdata_en_i,
+  input  logic [NumPhases-1:0][2*NumBits-1:0]  dfi_wrdata_i,
+  input  logic [NumPhases-1:0]                 dfi_rddata_en_i,
+  output logic [NumPhases-1:0]                 dfi_rddata_valid_o,
+  output logic [NumPhases-1:0][2*NumBits-1:0]  dfi_rddata_o
 );
 
   typedef logic [BurstBeats-1:0][NumBits-1:0] burst_t;
@@ -105,7 +117,8 @@ module cpt_phy_model
   logic vref_train;
 
   cpt_ddr4_rank #(
-    .NumBits(NumBits)
+    .NumBits      (NumBits),
+    .ZqCalibration(ZqCalibration)
   ) u_rank (
     .clk_i       (clk_i),
     .cmd_i       (cmd_i),
@@ -120,6 +133,8 @@ module cpt_phy_model
     cap_valid_o = 1'b0;
     cap_data_o = '0;
     cap_gate_o = '0;
+    dfi_rddata_valid_o = '0;
+    dfi_rddata_o = '0;
     codes_seen = 1'b0;
     rng = 32'h0BAD_5EED;
     for (int l = 0; l < NumLanes; l++) begin
@@ -396,6 +411,132 @@ module cpt_phy_model
                      worst_cycle[kind]);
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Controller data path
+  // ---------------------------------------------------------------------------
+
+  // DFI timing as the scheduler is programmed
+  int unsigned wr_delay = 4;
+  int unsigned rden_delay = 14;
+  int unsigned rd_latency = 16;
+  // Phase of the first beats of a returned burst
+  int unsigned rd_phase_offset = 0;
+
+  typedef struct {
+    int     bank;
+    int     row;
+    int     col;
+    longint issue;
+  } host_write_t;
+
+  host_write_t host_wr_due[longint];
+  int unsigned host_rden_due[longint];
+  logic [2*NumBits-1:0] host_rd_slot[longint];
+
+  int unsigned host_writes = 0;
+  int unsigned host_reads = 0;
+  int unsigned host_wr_bits_bad = 0;
+  int unsigned host_rd_bits_bad = 0;
+  int unsigned host_wr_bursts_bad = 0;
+  int unsigned host_rd_bursts_bad = 0;
+  int unsigned dfi_errors = 0;
+  int unsigned window_errors = 0;
+
+  function automatic void dfi_fail(string msg);
+    dfi_errors++;
+    fail(msg);
+  endfunction
+
+  // Beat-major burst from the phases of one cycle and back
+  function automatic burst_t phases_to_burst(logic [NumPhases-1:0][2*NumBits-1:0] phases);
+    burst_t burst;
+    for (int p = 0; p < NumPhases; p++) begin
+      burst[2*p] = phases[p][NumBits-1:0];
+      burst[2*p+1] = phases[p][2*NumBits-1:NumBits];
+    end
+    return burst;
+  endfunction
+
+  // Bits of a burst changed on the way, for the statistics
+  function automatic int unsigned bits_changed(burst_t a, burst_t b);
+    int unsigned count = 0;
+    burst_t diff = a ^ b;
+    for (int beat = 0; beat < BurstBeats; beat++) count += $countones(diff[beat]);
+    return count;
+  endfunction
+
+  function automatic void host_write_cmd(ddr_op_t op);
+    longint due = cycle + wr_delay;
+    if (host_wr_due.exists(due)) dfi_fail($sformatf("two WR bursts due in cycle %0d", due));
+    host_wr_due[due] = '{bank: op.bank, row: u_rank.open_row[op.bank], col: op.col, issue: cycle};
+    host_writes++;
+  endfunction
+
+  // The burst is read out with the codes of the command's cycle, since codes
+  // change only inside a window and no window is granted with a read in flight
+  function automatic void host_read_cmd(ddr_op_t op);
+    capture_t cap;
+    burst_t   stored;
+    longint   first;
+    stored = u_rank.load_burst(op.bank, op.col);
+    cap = read_capture(stored, KindRead);
+    if (cap.data != stored) begin
+      host_rd_bursts_bad++;
+      host_rd_bits_bad += bits_changed(cap.data, stored);
+    end
+    first = 4 * (cycle + rd_latency) + rd_phase_offset;
+    for (int slot = 0; slot < NumPhases; slot++) begin
+      if (host_rd_slot.exists(first + slot)) dfi_fail($sformatf("read bursts overlap in cycle %0d", cycle + rd_latency));
+      host_rd_slot[first+slot] = {cap.data[2*slot+1], cap.data[2*slot]};
+    end
+    if (host_rden_due.exists(cycle + rden_delay)) host_rden_due[cycle+rden_delay]++;
+    else host_rden_due[cycle+rden_delay] = 1;
+    host_reads++;
+  endfunction
+
+  function automatic void host_write_data();
+    bit due = host_wr_due.exists(cycle);
+    if ($isunknown(dfi_wrdata_en_i)) begin
+      dfi_fail("dfi_wrdata_en unknown");
+    end else if (due) begin
+      if (dfi_wrdata_en_i !== '1) begin
+        dfi_fail($sformatf("dfi_wrdata_en 0b%04b for the WR of cycle %0d, WR_DELAY %0d", dfi_wrdata_en_i,
+                           host_wr_due[cycle].issue, wr_delay));
+      end else begin
+        burst_t sent;
+        burst_t received;
+        sent = phases_to_burst(dfi_wrdata_i);
+        received = write_receive(sent);
+        if (received != sent) begin
+          host_wr_bursts_bad++;
+          host_wr_bits_bad += bits_changed(received, sent);
+        end
+        u_rank.poke(host_wr_due[cycle].bank, host_wr_due[cycle].row, host_wr_due[cycle].col, received);
+      end
+      host_wr_due.delete(cycle);
+    end else if (dfi_wrdata_en_i != '0) begin
+      dfi_fail($sformatf("dfi_wrdata_en 0b%04b with no WR due, WR_DELAY %0d", dfi_wrdata_en_i, wr_delay));
+    end
+  endfunction
+
+  function automatic void host_read_enable();
+    bit due = host_rden_due.exists(cycle);
+    if ($isunknown(dfi_rddata_en_i)) begin
+      dfi_fail("dfi_rddata_en unknown");
+    end else if (due) begin
+      if (dfi_rddata_en_i !== '1) begin
+        dfi_fail($sformatf("dfi_rddata_en 0b%04b where a RD is due, RDEN_DELAY %0d", dfi_rddata_en_i, rden_delay));
+      end
+      host_rden_due.delete(cycle);
+    end else if (dfi_rddata_en_i != '0) begin
+      dfi_fail($sformatf("dfi_rddata_en 0b%04b with no RD due, RDEN_DELAY %0d", dfi_rddata_en_i, rden_delay));
+    end
+  endfunction
+
+  function automatic bit host_burst_in_flight();
+    return host_wr_due.size() != 0 || host_rd_slot.size() != 0;
+  endfunction
+
   always @(posedge clk_i) begin
     bit block_wr;
     bit any_cmd;
@@ -408,6 +549,10 @@ module cpt_phy_model
     if (changed) begin
       code_changes++;
       last_change = cycle;
+      if (HostData && host_burst_in_flight()) begin
+        window_errors++;
+        fail("codes changed while a controller burst is in flight");
+      end
       foreach (pending[i]) begin
         if (pending[i].issue < cycle) begin
           if (restore_allowance > 0) begin
@@ -431,6 +576,13 @@ module cpt_phy_model
     rd_vref_q = rd_vref_i;
     codes_seen = 1'b1;
 
+    // Controller data of this cycle. A WR's burst lands ahead of this cycle's
+    // commands, as the DRAM has it by the time a later RD could be legal.
+    if (HostData) begin
+      host_write_data();
+      host_read_enable();
+    end
+
     // Commands of this cycle
     block_wr = 1'b0;
     any_cmd = 1'b0;
@@ -438,7 +590,11 @@ module cpt_phy_model
       ddr_op_t op;
       op = decode(cmd_i[p]);
       if (op.cmd != CmdDes) any_cmd = 1'b1;
-      if (!block_owns_i) continue;
+      if (!block_owns_i) begin
+        if (HostData && op.cmd == CmdWr) host_write_cmd(op);
+        else if (HostData && op.cmd == CmdRd) host_read_cmd(op);
+        continue;
+      end
       if (op.cmd == CmdRd) begin
         check_settle(mpr_mode ? "MPR read" : "training read");
         if (mpr_mode) mpr_reads++;
@@ -494,6 +650,21 @@ module cpt_phy_model
       cap_gate_o <= '0;
     end
     cap_valid_o <= cap_next;
+
+    // Read data for the next cycle
+    if (HostData) begin
+      logic [NumPhases-1:0]               valid_next;
+      logic [NumPhases-1:0][2*NumBits-1:0] data_next;
+      for (int p = 0; p < NumPhases; p++) begin
+        longint slot;
+        slot = 4 * (cycle + 1) + p;
+        valid_next[p] = host_rd_slot.exists(slot);
+        data_next[p] = valid_next[p] ? host_rd_slot[slot] : '0;
+        if (valid_next[p]) host_rd_slot.delete(slot);
+      end
+      dfi_rddata_valid_o <= valid_next;
+      dfi_rddata_o <= data_next;
+    end
     // Probe codes inside a window are trials, so only settled codes count
     if (monitor_enable && !block_owns_i) monitor_codes();
     cycle <= cycle + 1;
