@@ -33,8 +33,9 @@
 // the states the queued writes of its address may give; reads of that address
 // still owed then take the injected state, and a forward of the clean data
 // stays accepted. Without it, the injection goes to the next write accepted,
-// and the injected address is written again only after settle or quiet. Uncertainty left by allow_timeout stays after the flag
-// clears, until a full write, or a read whose response rules states out.
+// and the injected address is written again only after settle or quiet.
+// Uncertainty left by allow_timeout stays after the flag clears, until a full
+// write, or a read whose response rules states out.
 
 package cpt_mcs_dv_pkg;
   import cpt_mcs_pkg::*;
@@ -231,7 +232,7 @@ package cpt_mcs_dv_pkg;
 
   // A host write accepted whose burst has not been seen on DFI
   class cpt_mcs_queued;
-    int unsigned seq;
+    int unsigned number;
     data_t       data;
     mask_t       mask;
     bit          timeout;
@@ -276,7 +277,7 @@ package cpt_mcs_dv_pkg;
     bit              timeout_ok;
     dram_key_t       key;
     int unsigned     version;
-    int unsigned     wseq;
+    int unsigned     writes_before;
 
     function string describe_expected();
       string text;
@@ -524,7 +525,7 @@ package cpt_mcs_dv_pkg;
       end
       line.writes++;
       entry = new();
-      entry.seq = line.writes;
+      entry.number = line.writes;
       entry.data = data;
       entry.mask = mask;
       entry.timeout = timeout;
@@ -616,7 +617,7 @@ package cpt_mcs_dv_pkg;
 
     // Owed reads accepted behind the injected write read the DRAM after its
     // burst, or take the clean data from the queue, so both stay accepted
-    function void repredict(cpt_mcs_line line, int unsigned first_seq, line_state_t start);
+    function void repredict(cpt_mcs_line line, int unsigned first_number, line_state_t start);
       cpt_mcs_txn kept[$];
       foreach (line.readers[r]) begin
         cpt_mcs_txn  txn;
@@ -624,9 +625,9 @@ package cpt_mcs_dv_pkg;
         txn = line.readers[r];
         if (txn.done) continue;
         kept.push_back(txn);
-        if (txn.wseq < first_seq || txn.any_ecc) continue;
+        if (txn.writes_before < first_number || txn.any_ecc) continue;
         states.push_back(start);
-        foreach (line.queued[j]) if (line.queued[j].seq <= txn.wseq) states = line.queued[j].after;
+        foreach (line.queued[j]) if (line.queued[j].number <= txn.writes_before) states = line.queued[j].after;
         foreach (txn.outcomes[i]) txn.outcomes[i].state_index = -1;
         foreach (states[i]) add_outcomes(txn, states[i], -1);
       end
@@ -637,7 +638,7 @@ package cpt_mcs_dv_pkg;
       cpt_mcs_line line;
       line_state_t state;
       int          found;
-      int unsigned first_seq;
+      int unsigned first_number;
 
       if (!bursts_tied) return "";
       n_bursts++;
@@ -672,7 +673,7 @@ package cpt_mcs_dv_pkg;
 
       // Reads accepted later may still take the clean data of a write
       // queued behind the burst from the queue
-      first_seq = found >= 0 ? line.queued[found].seq : 0;
+      first_number = found >= 0 ? line.queued[found].number : 0;
       line.views.delete();
       foreach (line.queued[j]) begin
         if (j > found) foreach (line.queued[j].after[i]) line.views.push_back(line.queued[j].after[i]);
@@ -682,7 +683,7 @@ package cpt_mcs_dv_pkg;
       replay(line, state);
       line.base.delete();
       if (line.queued.size() != 0) line.base.push_back(state);
-      repredict(line, first_seq, state);
+      repredict(line, first_number, state);
       return "";
     endfunction
 
@@ -729,7 +730,7 @@ package cpt_mcs_dv_pkg;
 
       line = lines[txn.key];
       txn.version = line.version;
-      txn.wseq = line.writes;
+      txn.writes_before = line.writes;
       txn.any_ecc = line.unknown;
       foreach (line.states[i]) add_outcomes(txn, line.states[i], i);
       foreach (line.views[i]) add_outcomes(txn, line.views[i], -1);
