@@ -20,10 +20,14 @@ Component                     What it does
 ============================  ==============================================================
 ``cpt_mcs_host_bfm``          Drives host requests with random gaps, takes responses with
                               random backpressure, checks the channel rules, and hands every
-                              acceptance and response to the reference model
+                              acceptance and response to the reference model. It can hold
+                              both readies low for stretches and then requires every channel
+                              that owed a response to raise valid within each stretch
 ``cpt_mcs_dv_pkg``            The transaction-level reference model: memory as the DRAM holds
                               it (beats with check bytes, from its own copy of the ECC table),
-                              merges, fills, poison, decode errors; predicts every response
+                              merges, fills, poison, decode errors; predicts every response.
+                              It sees every write burst the rank stores and places an ECC
+                              injection on the burst that leaves first
 ``cpt_mcs_dfi_phy``           DFI PHY and DDR4 rank: decodes every phase, checks bank state and
                               every timing in DRAM clocks, write data and read enable timing,
                               refresh intervals, power-up order, windows (deselect, no data,
@@ -54,12 +58,16 @@ Tests (``dv/mcs/testlist``)                What they check
 ``mcs_s2_*``, ``mcs_m1_*``
 ``mcs_ecc_*``                              Every single-bit error of every bit of every beat, every
                                            double-bit error, injection, the logs and counts
-``mcs_rand_*``                             Random traffic with heavy collisions, full queues and
-                                           slots, backpressure, each address map and read phase
+``mcs_rand_*``, ``mcs_host_stall``         Random traffic with heavy collisions, full queues and
+                                           slots, backpressure, each address map and read phase;
+                                           both readies held low for 600-cycle stretches
 ``mcs_reset_*``                            Resets in mid-traffic, in a firmware job and in a window;
                                            an APB access and a host request in the first cycle
 ``mcs_ref_*``, ``mcs_win_*``,              Refresh accounting idle and loaded, REFRESH_LATE,
 ``mcs_scrub_meet``, ``mcs_fwq_traffic``    WIN_LIMIT, windows against traffic and each other,
+                                           each kind of window requested at credits -8, -7, 0,
+                                           REF_URGENT and eight owed with the rank's own count
+                                           checked against the credit (``mcs_win_credit_*``),
                                            scrubs against host traffic, firmware jobs under traffic
 ``mcs_fig_*``                              The targets below
 =========================================  =========================================================
