@@ -186,15 +186,16 @@ module cpt_mcs_ref
   credit_t                  credit_d;
   credit_calc_t             credit_sum;
   logic                     late;
+  logic                     early;
 
-  assign tick_run   = cfg_i.init_done && cfg_i.ref_en;
+  assign tick_run = cfg_i.init_done && cfg_i.ref_en;
   assign refi_start = (cfg_i.t_refi == '0) ? '0 : cfg_i.t_refi - RefiW'(1);
-  assign ref_paid   = maint_cmd_q.valid && paid_q;
+  assign ref_paid = maint_cmd_q.valid && paid_q;
 
   // The DRAM counts from the first refresh it gets, so the first refresh
   // brings the first tick and starts the counter
-  assign start_due   = tick_run && !ticking_q;
-  assign start_tick  = start_due && ref_paid;
+  assign start_due = tick_run && !ticking_q;
+  assign start_tick = start_due && ref_paid;
   assign period_tick = tick_run && ticking_q && refi_q == '0;
 
   always_comb begin
@@ -225,7 +226,20 @@ module cpt_mcs_ref
   assign tick = start_tick || (period_tick && !drop_tick) || drop_return;
   assign credit_sum = credit_calc_t'(credit_q) + credit_calc_t'(tick) - credit_calc_t'(ref_paid);
   assign late = tick && credit_sum > CreditLate;
-  assign credit_d = late ? CreditMax : credit_t'(credit_sum);
+
+  // The DRAM ignores a refresh that finds eight in advance, and so does the
+  // credit. Only a refresh whose job outlived REF_EN can get here.
+  assign early = ref_paid && !tick && credit_q == CreditMin;
+
+  always_comb begin
+    if (late) begin
+      credit_d = CreditMax;
+    end else if (early) begin
+      credit_d = CreditMin;
+    end else begin
+      credit_d = credit_t'(credit_sum);
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // ZQCS interval
@@ -669,8 +683,9 @@ module cpt_mcs_ref
   // ---------------------------------------------------------------------------
 
   `CPT_MCS_ASSERT(CreditInRange, credit_q >= CreditMin && credit_q <= CreditMax)
-  `CPT_MCS_ASSERT(CreditMoves, $past(late) || credit_calc_t'(credit_q) == credit_calc_t'($past
-                  (credit_q)) + credit_calc_t'(ev_ref_tick_o) - credit_calc_t'(ev_refresh_o))
+  `CPT_MCS_ASSERT(CreditMoves, $past(late) || $past(early)
+                  || credit_calc_t'(credit_q) == credit_calc_t'($past(credit_q)
+                  ) + credit_calc_t'(ev_ref_tick_o) - credit_calc_t'(ev_refresh_o))
 
   // Maintenance commands: held two cycles, never back to back, legal, issued
   `CPT_MCS_ASSERT(CmdUnderHold, !maint_cmd_q.valid || (hold_q && $past(hold_q)))
@@ -684,6 +699,10 @@ module cpt_mcs_ref
   `CPT_MCS_ASSERT(MrsLegal, !(maint_cmd_q.valid && maint_cmd_q.cmd == CmdMrs) || $past(mrs_ok_i))
   `CPT_MCS_ASSERT(
       ZqLegal, !(maint_cmd_q.valid && maint_cmd_q.cmd inside {CmdZqcs, CmdZqcl}) || $past(zq_ok_i))
+  `CPT_MCS_ASSERT(
+      BanksClosedForRef,
+      !(maint_cmd_q.valid && maint_cmd_q.cmd inside {CmdRef, CmdMrs, CmdZqcs, CmdZqcl}) || $past
+      (!any_open_i && !bank_unknown_i))
   `CPT_MCS_ASSERT(NoCmdInWindow, !(window && maint_cmd_q.valid))
 
   // Acknowledges: one at a time, under the hold, with every condition met
@@ -691,8 +710,8 @@ module cpt_mcs_ref
   `CPT_MCS_ASSERT(WindowUnderHold, !window || hold_q)
   `CPT_MCS_ASSERT(PhymstrAckReady, !(mstr_ack_q && !$past(mstr_ack_q)) || $past
                   (quiet_i && quiet_q && dfi_idle_i && hold_q && dfi_phymstr_req_i))
-  `CPT_MCS_ASSERT(TrainingAckCredit, !(mstr_ack_q && !$past(mstr_ack_q) && training_q && cke_q)
-                  || (credit_q <= credit_t'(0) && credit_q > CreditMin))
+  `CPT_MCS_ASSERT(TrainingAckCredit, !(mstr_ack_q && !$past(mstr_ack_q)
+                  && training_q && cke_q) || (credit_q <= credit_t'(0) && credit_q > CreditMin))
   `CPT_MCS_ASSERT(PhyupdAckReady, !(upd_ack_q && !$past(upd_ack_q)) || $past
                   (dfi_idle_i && hold_q && dfi_phyupd_req_i))
   `CPT_MCS_ASSERT(PhymstrAckFalls, !($past(mstr_ack_q) && !$past(dfi_phymstr_req_i)) || !mstr_ack_q)

@@ -990,14 +990,15 @@ module tb_cpt_mcs_ref;
     traffic_en = 1;
     wait_cycles(50);
     ticks_before = n_ticks;
-    refs_before = n_ref_paid;
+    refs_before  = n_ref_paid;
     cfg.init_done <= 1'b1;
     start = cycle;
     while (n_ref_paid == refs_before && cycle - start < 40) @(posedge clk);
     first_ref = cycle;
     if (n_ref_paid == refs_before) fail("no refresh after INIT_DONE under traffic");
     wait_cycles(2);
-    if (n_ticks - ticks_before != 1) fail($sformatf("%0d ticks with the first refresh", n_ticks - ticks_before));
+    if (n_ticks - ticks_before != 1)
+      fail($sformatf("%0d ticks with the first refresh", n_ticks - ticks_before));
     if (credit_now() != 0) fail($sformatf("credit %0d after the first refresh", credit_now()));
     while (n_ticks - ticks_before < 2 && cycle - first_ref < 2 * int'(cfg.t_refi)) @(posedge clk);
     if (cycle - first_ref < int'(cfg.t_refi) || cycle - first_ref > int'(cfg.t_refi) + 3) begin
@@ -1017,17 +1018,19 @@ module tb_cpt_mcs_ref;
     wait_cycles(400);
     while (credit_now() != CreditBottom) @(posedge clk);
     queue_empty <= 1'b0;
-    traffic_en = 1;
+    traffic_en  = 1;
     host_before = n_host;
     phymstr_type <= 2'd3;
     phymstr_req  <= 1'b1;
     start = cycle;
     while (!phymstr_ack && cycle - start < 2 * int'(cfg.t_refi)) begin
       @(posedge clk);
-      if (!phymstr_ack && credit_now() == CreditBottom && busy) fail("window job at eight pulled in");
+      if (!phymstr_ack && credit_now() == CreditBottom && busy)
+        fail("window job at eight pulled in");
     end
     if (!phymstr_ack) fail("training not acknowledged after the tick");
-    if (credit_now() != CreditBottom + 1) fail($sformatf("training ack at credit %0d", credit_now()));
+    if (credit_now() != CreditBottom + 1)
+      fail($sformatf("training ack at credit %0d", credit_now()));
     if (n_host - host_before < 20) fail("host traffic stopped while the training request waited");
     wait_cycles(100);
     phymstr_req <= 1'b0;
@@ -1046,7 +1049,7 @@ module tb_cpt_mcs_ref;
     bring_up();
     queue_empty <= 1'b1;
     wait_cycles(300);
-    queue_empty <= 1'b0;
+    queue_empty  <= 1'b0;
     phymstr_type <= 2'd3;
     phymstr_req  <= 1'b1;
     wait_ack(0, 3 * int'(cfg.t_refi), "training phymstr");
@@ -1058,14 +1061,16 @@ module tb_cpt_mcs_ref;
     while (!(last_dropped && refi_seen == release_after - 1)) @(posedge clk);
     phymstr_req <= 1'b0;
     wait_cycles(10);
-    if (n_dropped - dropped_before < 3) fail($sformatf("%0d ticks dropped", n_dropped - dropped_before));
+    if (n_dropped - dropped_before < 3)
+      fail($sformatf("%0d ticks dropped", n_dropped - dropped_before));
     if (release_after <= 4) begin
       if (n_returned - returned_before != 1) fail("tick at the release not counted");
       if (credit_now() != credit_before + 1) fail("credit not raised by the tick at the release");
     end else if (n_returned != returned_before) begin
       fail("tick counted after four cycles of request");
     end
-    if (n_ticks - ticks_before != n_returned - returned_before) fail("tick counted in a training window");
+    if (n_ticks - ticks_before != n_returned - returned_before)
+      fail("tick counted in a training window");
     wait_cycles(100);
   endtask
 
