@@ -555,8 +555,11 @@ A refresh sequence is PREA (when a bank is open or the state is unknown),
 ``T_RP``, REF, and the hold falls after the REF. ``T_RFC`` then keeps the
 next command away. Over any span without REFRESH_LATE, refreshes issued equal
 ticks minus the change of the credit, and ``REF_TICKS`` and ``REF_COUNT``
-count both. Ticks dropped in a training window are not counted. Refreshes
-from the firmware queue do not change the credit. Firmware should issue no
+count both. Ticks dropped in a training window are not counted. A refresh
+that finds the credit at -8 with no tick leaves it there, as the DRAM does.
+This happens only when ``REF_EN`` or ``INIT_DONE`` is cleared while the
+first refresh is under way. Refreshes from the firmware queue do not change
+the credit. Firmware should issue no
 REF between the initialization ZQCL and ``INIT_DONE``, because the DRAM would
 start its count from that refresh.
 
