@@ -226,5 +226,29 @@ gls: synth ucode
 	  echo "$$test: $$(grep '^\[gls\]' $$log)"; \
 	done
 
+# Gate-level runs of the scheduler's netlist from X, under the RTL's port names
+# through dv/mcs/gls/cpt_mcs_top.sv. The file list reads the renamed netlist
+# from CPT_MCS_GLS_OUT. MCS_GLS_NETLIST can name the routed netlist.
+MCS_GLS_OUT = $(BUILD)/gls_mcs
+MCS_GLS_NETLIST ?= $(MCS_SYNTH_OUT)/cpt_mcs_top.v
+MCS_GLS_JOBS ?= 4
+
+.PHONY: gls-mcs
+gls-mcs: synth-mcs
+	@test -n "$(FLOW_HOME)" || { echo "gls-mcs: FLOW_HOME is not set (cell models)"; exit 2; }
+	@mkdir -p $(MCS_GLS_OUT)
+	@sed -E 's/^module cpt_mcs_top *\(/module cpt_mcs_top_netlist (/' $(MCS_GLS_NETLIST) > $(MCS_GLS_OUT)/cpt_mcs_top_netlist.v
+	@grep -q '^module cpt_mcs_top_netlist (' $(MCS_GLS_OUT)/cpt_mcs_top_netlist.v || { echo "gls-mcs: $(MCS_GLS_NETLIST) has no module cpt_mcs_top"; exit 2; }
+	@echo "gate-level runs of $(MCS_GLS_NETLIST)"
+	@status=0; \
+	CPT_MCS_GLS_OUT=$(CURDIR)/$(MCS_GLS_OUT) SIM_TEMPLATE='$(GLS_SIM_TEMPLATE)' $(PYTHON) dv/run_tests.py dv/mcs/gls/testlist \
+	  --out $(MCS_GLS_OUT) --timeout 3600 --jobs $(MCS_GLS_JOBS) || status=1; \
+	for test in $$(awk '!/^#/ && NF {print $$1}' dv/mcs/gls/testlist); do \
+	  log=$(MCS_GLS_OUT)/$$test/run.log; \
+	  grep -Eq '^\[gls\] control outputs known on [1-9][0-9]* edges, unknown on 0,' $$log || { echo "gls-mcs: no clean X check in $$log"; status=1; }; \
+	  echo "$$test: $$(grep -s '^\[gls\]' $$log)"; \
+	done; \
+	exit $$status
+
 clean:
 	rm -rf $(BUILD)
