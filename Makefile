@@ -111,10 +111,21 @@ coverage: ucode
 formal:
 	$(PYTHON) formal/run_formal.py --out $(BUILD)/formal
 
-mutants:
-	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv
+# Mutant rows run side by side, each in its own copy of rtl/. The scheduler's
+# surviving rows listed in dv/mcs/mutants/proofs must first be proved equivalent.
+MUTANT_JOBS ?= $(shell nproc)
+
+.PHONY: mutant-proofs
+mutant-proofs:
+	$(PYTHON) dv/mutants/prove_mutants.py --table dv/mcs/mutants/mutants.tsv --proofs dv/mcs/mutants/proofs \
+	  --prefix cpt_mcs_ --jobs $(MUTANT_JOBS) --out $(CURDIR)/$(BUILD)/mutant_proofs
+
+mutants: mutant-proofs
+	$(PYTHON) dv/mutants/run_mutants.py --table dv/mutants/mutants.tsv --jobs $(MUTANT_JOBS) \
+	  --out $(CURDIR)/$(BUILD)/mutants
 	$(PYTHON) dv/mutants/run_mutants.py --table dv/mcs/mutants/mutants.tsv --units dv/mcs/mutants/ci_units \
-	  --waivers dv/mcs/mutants/waivers --out $(CURDIR)/$(BUILD)/mutants_mcs
+	  --waivers dv/mcs/mutants/waivers --proofs dv/mcs/mutants/proofs --proved $(CURDIR)/$(BUILD)/mutant_proofs \
+	  --jobs $(MUTANT_JOBS) --out $(CURDIR)/$(BUILD)/mutants_mcs
 
 # Synthesis of the full-size build at the ASAP7 slow corner, then static
 # timing of its netlist: setup at the slow corner, hold at the fast one
