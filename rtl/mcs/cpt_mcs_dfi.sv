@@ -636,6 +636,34 @@ module cpt_mcs_dfi
   `CPT_MCS_ASSERT(AnswerPushed, rd_burst_o.valid |-> sent_answer_q != sent_push_q)
   `CPT_MCS_ASSERT(AnswerInOrder, rd_burst_o.valid |-> rd_burst_o.tag == sent_q[sent_answer_q])
 
+  // Due cycles by our own count: the read is on the port a cycle after its
+  // push and due RD_LATENCY later. A burst pairs only inside the window.
+  logic [SentW-1:0] sent_pop_q;
+  logic [ DueW-1:0] sent_cycle_q;
+  logic [ DueW-1:0] sent_due_q   [2**SentW];
+  logic [ DueW-1:0] pair_age;
+
+  always_ff @(posedge clk_i) begin
+    if (rd_push) begin
+      sent_due_q[sent_push_q] <= sent_cycle_q + DueW'(1) + DueW'(cfg_i.rd_latency);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_pop_q   <= '0;
+      sent_cycle_q <= '0;
+    end else begin
+      sent_pop_q   <= sent_pop_q + SentW'(pop);
+      sent_cycle_q <= sent_cycle_q + DueW'(1);
+    end
+  end
+
+  assign pair_age = sent_cycle_q - sent_due_q[sent_pop_q];
+
+  `CPT_MCS_ASSERT(PopInOrder, pop |-> head.tag == sent_q[sent_pop_q])
+  `CPT_MCS_ASSERT(PairInWindow, pair |-> pair_age <= DueW'(cfg_i.rd_slack))
+
   `CPT_MCS_ASSERT_KNOWN(RdBurstValidKnown, rd_burst_o.valid)
   `CPT_MCS_ASSERT_KNOWN(WdataReqKnown, wdata_req_o)
   `CPT_MCS_ASSERT_KNOWN(RdStopKnown, rd_stop_o)
