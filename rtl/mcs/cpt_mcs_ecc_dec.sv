@@ -65,4 +65,11 @@ module cpt_mcs_ecc_dec
   `CPT_MCS_ASSERT(DecOneColumn, $onehot0({data_match, check_match}))
   `CPT_MCS_ASSERT_KNOWN(DecSyndromeKnown, syndrome_q)
 
+  // Clean beats pass, corrected beats are codewords, and an even syndrome
+  // (two flipped bits, since every column has odd weight) is uncorrectable
+  `CPT_MCS_ASSERT(DecCleanPasses, syndrome_q == '0 |-> data_o == data_q)
+  `CPT_MCS_ASSERT(DecCorrectsToCodeword,
+                  corr_o |-> ecc_check(data_o) == (ecc_check(data_q) ^ syndrome_q ^ check_match))
+  `CPT_MCS_ASSERT(DecEvenSyndromeUncorr, syndrome_q != '0 && !(^syndrome_q) |-> uncorr_o)
+
 endmodule
