@@ -1,7 +1,10 @@
 #!/usr/bin/env bash
-# Equivalence of a netlist of cpt_top against its RTL, with gatesyn's reference
-# and eqcheck. Usage: tools/equiv.sh NETLIST HINTS OUT LIBS...
+# Equivalence of a netlist against its RTL, with gatesyn's reference and
+# eqcheck. Usage: tools/equiv.sh NETLIST HINTS OUT LIBS...
 # HINTS is a folder of synthesis stages, or - for none. Exit 0 only on a proof.
+# The top is Catalpa-PTS at full size unless EQUIV_TOP, EQUIV_FLIST (under
+# CPT_ROOT), EQUIV_DEFINE and EQUIV_PARAMS (NAME=VALUE words, or "none") name
+# another build.
 set -euo pipefail
 
 netlist=$(realpath "$1")
@@ -13,6 +16,10 @@ libs=("$@")
 : "${CPT_ROOT:?CPT_ROOT is not set}"
 : "${EQUIV_WALL_S:=1800}"
 : "${EQUIV_THREADS:=4}"
+: "${EQUIV_TOP:=cpt_top}"
+: "${EQUIV_FLIST:=rtl/cpt_top.f}"
+: "${EQUIV_DEFINE:=CPT_ASAP7_MACROS}"
+: "${EQUIV_PARAMS:=PatchEnable=1 EccEnable=1}"
 
 # eqcheck refuses inputs in its working folder and paths through links, so
 # the inputs go one folder below a real working folder
@@ -24,12 +31,17 @@ cp "$netlist" "$out/in/net.v"
 macro_libs=()
 for lib in "${libs[@]}"; do
   case $(basename "$lib") in
-    fakeram*) macro_libs+=(--lib "$lib") ;;
+    fakeram* | fakeregfile*) macro_libs+=(--lib "$lib") ;;
   esac
 done
 
-gatesyn ref --top cpt_top -GPatchEnable=1 -GEccEnable=1 -DCPT_ASAP7_MACROS \
-  -f "$CPT_ROOT/rtl/cpt_top.f" "${macro_libs[@]}" \
+params=()
+for word in $EQUIV_PARAMS; do
+  [ "$word" = none ] || params+=("-G$word")
+done
+
+gatesyn ref --top "$EQUIV_TOP" "${params[@]}" -D"$EQUIV_DEFINE" \
+  -f "$CPT_ROOT/$EQUIV_FLIST" "${macro_libs[@]}" \
   -o "$out/in/ref.v" --findings "$out/findings.txt" > "$out/ref.log" 2>&1
 
 hint_line=""
@@ -46,8 +58,8 @@ cat > "$out/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
   - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: 'cpt_top'
-verilog_design2_top: 'cpt_top'
+verilog_design1_top: '$EQUIV_TOP'
+verilog_design2_top: '$EQUIV_TOP'
 liberty_files: [${lib_list%, }]
 mode: replace
 golden_x: free
