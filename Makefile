@@ -27,7 +27,7 @@ MCS_TESTLISTS := dv/mcs/unit/testlist dv/mcs/testlist
 # The scheduler in front of Catalpa-PTS, from the testbench only
 INTEG_TESTLISTS := dv/integ/testlist
 
-.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr equiv equiv-diff gls clean
+.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr pnr-mcs equiv equiv-mcs equiv-diff equiv-diff-mcs gls clean
 
 all: lint test elab
 
@@ -199,8 +199,29 @@ pnr: synth
 	@echo "sign-off checks: log in $(PNR_OUT)/check.log"
 	@STA_DB=$(PNR_RESULTS)/6_final.odb STA_SDC=$(PNR_RESULTS)/6_final.sdc STA_SPEF=$(PNR_RESULTS)/6_final.spef \
 	  STA_WC_LIBS="$(call asap7_libs,SS)" STA_BC_LIBS="$(call asap7_libs,FF)" STA_OUT=$(PNR_OUT)/signoff \
+	  STA_PORT_PATHS="dfi_mc_cmd_i* dfi_phy_cmd_o*" \
 	  $(STA_RUN) syn/route_check.tcl > $(PNR_OUT)/check.log 2>&1 || { tail -20 $(PNR_OUT)/check.log; exit 2; }
 	$(PYTHON) syn/pnr_report.py $(PNR_OUT) | tee $(PNR_OUT)/summary.txt; exit $${PIPESTATUS[0]}
+
+# Layout of the scheduler's netlist, from syn/mcs/config.mk, with the same
+# sign-off checks. The scheduler has no port-to-port path to report.
+MCS_PNR_OUT = $(BUILD)/pnr_mcs
+MCS_PNR_RESULTS = $(CURDIR)/$(MCS_PNR_OUT)/results/asap7/cpt_mcs_top/base
+MCS_PNR_FLOW = $(MAKE) -C $(MCS_PNR_OUT) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/mcs/config.mk \
+               CPT_MCS_SYNTH_OUT=$(CURDIR)/$(MCS_SYNTH_OUT) NUM_CORES=$(PNR_CORES) $(PNR_FLOW_VARS)
+
+pnr-mcs: synth-mcs
+	@test -n "$(FLOW_HOME)" || { echo "pnr-mcs: FLOW_HOME is not set"; exit 2; }
+	@mkdir -p $(MCS_PNR_OUT)
+	@echo "layout: log in $(MCS_PNR_OUT)/flow.log"
+	@rm -rf $(addprefix $(MCS_PNR_OUT)/,logs objects reports results signoff)
+	@TMPDIR=/tmp $(MCS_PNR_FLOW) finish > $(MCS_PNR_OUT)/flow.log 2>&1 || { tail -30 $(MCS_PNR_OUT)/flow.log; exit 2; }
+	@echo "sign-off checks: log in $(MCS_PNR_OUT)/check.log"
+	@STA_DB=$(MCS_PNR_RESULTS)/6_final.odb STA_SDC=$(MCS_PNR_RESULTS)/6_final.sdc STA_SPEF=$(MCS_PNR_RESULTS)/6_final.spef \
+	  STA_WC_LIBS="$(call mcs_libs,SS)" STA_BC_LIBS="$(call mcs_libs,FF)" STA_OUT=$(MCS_PNR_OUT)/signoff STA_PORT_PATHS= \
+	  $(STA_RUN) syn/route_check.tcl > $(MCS_PNR_OUT)/check.log 2>&1 || { tail -20 $(MCS_PNR_OUT)/check.log; exit 2; }
+	$(PYTHON) syn/pnr_report.py $(MCS_PNR_OUT) --design cpt_mcs_top --port-path none --macros 6 \
+	  --unconstrained none | tee $(MCS_PNR_OUT)/summary.txt; exit $${PIPESTATUS[0]}
 
 # Equivalence of the netlists of make synth and make pnr against the RTL
 EQUIV_OUT = $(BUILD)/equiv
@@ -218,6 +239,25 @@ equiv:
 equiv-diff:
 	@test -f $(SYNTH_OUT)/cpt_top.v || { echo "equiv-diff: no netlist in $(SYNTH_OUT), run make synth"; exit 2; }
 	@$(EQUIV_DIFF_RUN) $(SYNTH_OUT)/cpt_top.v $(SYNTH_OUT)/stages $(BUILD)/equiv_diff $(call asap7_libs,SS)
+
+# The same proofs for the scheduler, with the register-file macros compared at
+# their pins
+MCS_EQUIV_OUT = $(BUILD)/equiv_mcs
+MCS_EQUIV_VARS = EQUIV_TOP=cpt_mcs_top EQUIV_FLIST=$(MCS_FLIST) EQUIV_DEFINE=CPT_MCS_ASAP7_MACROS EQUIV_PARAMS=none
+
+equiv-mcs:
+	@test -f $(MCS_SYNTH_OUT)/cpt_mcs_top.v || { echo "equiv-mcs: no netlist in $(MCS_SYNTH_OUT), run make synth-mcs"; exit 2; }
+	@test -f $(MCS_PNR_RESULTS)/6_final.v || { echo "equiv-mcs: no routed netlist, run make pnr-mcs"; exit 2; }
+	@echo "equivalence: synthesized netlist"
+	@$(MCS_EQUIV_VARS) $(EQUIV_RUN) $(MCS_SYNTH_OUT)/cpt_mcs_top.v $(MCS_SYNTH_OUT)/stages $(MCS_EQUIV_OUT)/synth $(call mcs_libs,SS)
+	@echo "equivalence: routed netlist"
+	@$(MCS_EQUIV_VARS) $(EQUIV_RUN) $(MCS_PNR_RESULTS)/6_final.v $(MCS_SYNTH_OUT)/stages $(MCS_EQUIV_OUT)/routed $(call mcs_libs,SS)
+
+# prdata_o[3] of the scheduler is driven by an inverter, which becomes a buffer
+equiv-diff-mcs:
+	@test -f $(MCS_SYNTH_OUT)/cpt_mcs_top.v || { echo "equiv-diff-mcs: no netlist in $(MCS_SYNTH_OUT), run make synth-mcs"; exit 2; }
+	@$(MCS_EQUIV_VARS) EQUIV_DIFF_PORT='prdata_o[3]' EQUIV_DIFF_CELL=BUFx2_ASAP7_75t_R \
+	  $(EQUIV_DIFF_RUN) $(MCS_SYNTH_OUT)/cpt_mcs_top.v $(MCS_SYNTH_OUT)/stages $(BUILD)/equiv_diff_mcs $(call mcs_libs,SS)
 
 # Gate-level runs of the synthesized netlist from X, under the RTL's port
 # names through dv/gls/cpt_top.sv. GLS_NETLIST can name the routed netlist.

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check the layout of make pnr against the sign-off gate and print its figures.
+"""Check the layout of make pnr or make pnr-mcs against the sign-off gate and print its figures.
 
 Exits 2 when a report or one of its sections is missing or holds a line that
 cannot be read, 1 when the layout misses the gate, and 0 otherwise.
@@ -13,13 +13,10 @@ from pathlib import Path
 
 NUMBER = r"-?\d+(?:\.\d+)?"
 CORNERS = {"wc": "slow (WC)", "bc": "fast (BC)"}
-FLOW_TAIL = Path("asap7") / "cpt_top" / "base"
 
-# Endpoints left untimed on purpose, with the constraint that cuts them
-EXPECTED_UNCONSTRAINED = {
-    # rst_ni is asynchronous and only feeds this synchronizer (false path)
-    "u_rst_ctrl.u_blk_sync.sync_q[0]$_DFF_PN0_/D",
-}
+# Endpoints of Catalpa-PTS left untimed on purpose, with the constraint that
+# cuts them: rst_ni is asynchronous and only feeds this synchronizer (false path)
+DEFAULT_UNCONSTRAINED = ["u_rst_ctrl.u_blk_sync.sync_q[0]$_DFF_PN0_/D"]
 
 
 class ReportError(Exception):
@@ -87,23 +84,24 @@ def reset_checks(path):
     return found
 
 
-def port_path(path):
-    """Slack of the min and max path from dfi_mc_cmd_i to dfi_phy_cmd_o."""
+def port_path(path, port_from, port_to):
+    """Slack of the min and max path between two port buses."""
     text = read(path)
     found = {}
+    label = f"{port_from} to {port_to}"
     for block in re.split(r"^(?=Startpoint: )", text, flags=re.M):
         if not block.strip():
             continue
         kind = re.search(r"^Path Type: (min|max)$", block, re.M)
         slack = re.search(rf"^\s+({NUMBER})\s+slack \((?:MET|VIOLATED)\)$", block, re.M)
-        start = re.search(r"^Startpoint: dfi_mc_cmd_i\[", block, re.M)
-        end = re.search(r"^Endpoint: dfi_phy_cmd_o\[", block, re.M)
+        start = re.search(rf"^Startpoint: {re.escape(port_from)}\[", block, re.M)
+        end = re.search(rf"^Endpoint: {re.escape(port_to)}\[", block, re.M)
         if not (kind and slack and start and end):
-            raise ReportError(f"{path}: a path that is not dfi_mc_cmd_i to dfi_phy_cmd_o with a slack")
+            raise ReportError(f"{path}: a path that is not {label} with a slack")
         found[kind.group(1)] = float(slack.group(1))
     for kind in ("min", "max"):
         if kind not in found:
-            raise ReportError(f"{path}: no {kind} path from dfi_mc_cmd_i to dfi_phy_cmd_o")
+            raise ReportError(f"{path}: no {kind} path from {label}")
     return found
 
 
@@ -140,7 +138,7 @@ def clear_sources(path):
     return sources
 
 
-def constraint_gaps(path):
+def constraint_gaps(path, expected):
     """Untimed endpoints and other constraint warnings of check_setup."""
     gaps = []
     unexpected = []
@@ -150,7 +148,7 @@ def constraint_gaps(path):
             continue
         if line.startswith("  ") and line.strip():
             name = line.strip()
-            (gaps if name in EXPECTED_UNCONSTRAINED else unexpected).append(name)
+            (gaps if name in expected else unexpected).append(name)
             continue
         if line.strip():
             unexpected.append(line.strip())
@@ -159,12 +157,26 @@ def constraint_gaps(path):
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("folder", type=Path, help="build folder of make pnr")
+    parser.add_argument("folder", type=Path, help="build folder of the layout")
+    parser.add_argument("--design", default="cpt_top", help="the flow's design nickname")
+    parser.add_argument("--port-path", default="dfi_mc_cmd_i dfi_phy_cmd_o",
+                        help="'FROM TO' port buses of the port-to-port path report, or 'none'")
+    parser.add_argument("--unconstrained", action="append",
+                        help="an endpoint left untimed on purpose (repeat for more), or 'none'")
+    parser.add_argument("--macros", type=int, help="number of macros the layout must hold")
     args = parser.parse_args()
+    if args.unconstrained is None:
+        expected_unconstrained = DEFAULT_UNCONSTRAINED
+    else:
+        expected_unconstrained = [name for name in args.unconstrained if name != "none"]
+    port_buses = None if args.port_path == "none" else args.port_path.split()
+    if port_buses is not None and len(port_buses) != 2:
+        parser.error("--port-path takes two port names or 'none'")
 
-    flow_logs = args.folder / "logs" / FLOW_TAIL
-    flow_results = args.folder / "results" / FLOW_TAIL
-    flow_reports = args.folder / "reports" / FLOW_TAIL
+    flow_tail = Path("asap7") / args.design / "base"
+    flow_logs = args.folder / "logs" / flow_tail
+    flow_results = args.folder / "results" / flow_tail
+    flow_reports = args.folder / "reports" / flow_tail
     signoff = args.folder / "signoff"
 
     try:
@@ -189,7 +201,7 @@ def main():
         router_drc = drc_count(flow_reports / "5_route_drc.rpt")
         final_drc = drc_count(signoff / "drc.rpt")
         faults, routed = wiring(signoff / "wiring.rpt")
-        gaps, unexpected = constraint_gaps(signoff / "check_setup.rpt")
+        gaps, unexpected = constraint_gaps(signoff / "check_setup.rpt", expected_unconstrained)
         clears = clear_sources(signoff / "clears.rpt")
         corners = {}
         for tag in CORNERS:
@@ -197,7 +209,7 @@ def main():
                 "setup": endpoint_slacks(signoff / f"setup_{tag}.rpt"),
                 "hold": endpoint_slacks(signoff / f"hold_{tag}.rpt"),
                 "reset": reset_checks(signoff / f"reset_{tag}.rpt"),
-                "port": port_path(signoff / f"port_paths_{tag}.rpt"),
+                "port": port_path(signoff / f"port_paths_{tag}.rpt", *port_buses) if port_buses else None,
                 "drv": read(signoff / f"drv_{tag}.rpt").strip(),
             }
     except ReportError as error:
@@ -228,21 +240,27 @@ def main():
             failures.append(f"negative setup or recovery slack at the {name} corner")
         if hold < 0 or corner["reset"]["removal"] < 0:
             failures.append(f"negative hold or removal slack at the {name} corner")
-        if min(corner["port"].values()) < 0:
-            failures.append(f"negative slack from dfi_mc_cmd_i to dfi_phy_cmd_o at the {name} corner")
+        if corner["port"] and min(corner["port"].values()) < 0:
+            failures.append(f"negative slack from {port_buses[0]} to {port_buses[1]} at the {name} corner")
         if corner["drv"]:
             failures.append(f"slew, capacitance or fan-out limit violated at the {name} corner")
     print()
     print("slack in ps; setup and hold cover every path group, recovery and removal the reset pins")
     for tag, name in CORNERS.items():
         port = corners[tag]["port"]
-        print(f"DFI cmd mux    {port['max']:.1f} ps max, {port['min']:.1f} ps min ({name})")
+        if port:
+            print(f"port path      {port_buses[0]} to {port_buses[1]}: "
+                  f"{port['max']:.1f} ps max, {port['min']:.1f} ps min ({name})")
     for count, kind, name in clears:
         print(f"clear source   {count:6d} pins from {kind} {name}")
         if kind not in ("register", "tie", "port"):
             failures.append(f"{count} clear or preset pins driven by {kind} {name}")
     for name in gaps:
         print(f"untimed        {name} (false path from rst_ni)")
+
+    macros = int(finish["finish__design__instance__count__macros"])
+    if args.macros is not None and macros != args.macros:
+        failures.append(f"{macros} macros placed, {args.macros} expected")
 
     antenna = int(route["detailedroute__antenna__violating__nets"])
     print(f"antenna        {antenna} violating nets")

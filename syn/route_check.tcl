@@ -2,7 +2,8 @@
 # We time the flow's final database with its extracted parasitics and the
 # flow's own final SDC, which has the reset recovery and removal checks back.
 # Settings come from the environment: STA_DB, STA_SDC, STA_SPEF, STA_WC_LIBS,
-# STA_BC_LIBS and STA_OUT.
+# STA_BC_LIBS and STA_OUT, and STA_PORT_PATHS ("FROM TO" port patterns of a
+# port-to-port path to report, or empty for a top without one).
 
 foreach name {STA_DB STA_SDC STA_SPEF STA_WC_LIBS STA_BC_LIBS STA_OUT} {
   if {![info exists ::env($name)] || $::env($name) eq ""} {
@@ -105,6 +106,9 @@ foreach corner {WC BC} {
   report_checks -corner $corner -path_delay max -group_path_count 5 -format full_clock_expanded -fields {fanout cap slew} > $out/setup_paths_$tag.rpt
   report_checks -corner $corner -path_delay min -group_path_count 5 -format full_clock_expanded -fields {fanout cap slew} > $out/hold_paths_$tag.rpt
   report_check_types -corner $corner -recovery -removal -verbose > $out/reset_$tag.rpt
-  report_checks -corner $corner -path_delay min_max -from [get_ports dfi_mc_cmd_i*] -to [get_ports dfi_phy_cmd_o*] -format full > $out/port_paths_$tag.rpt
+  if {[info exists ::env(STA_PORT_PATHS)] && $::env(STA_PORT_PATHS) ne ""} {
+    lassign $::env(STA_PORT_PATHS) port_from port_to
+    report_checks -corner $corner -path_delay min_max -from [get_ports $port_from] -to [get_ports $port_to] -format full > $out/port_paths_$tag.rpt
+  }
   report_check_types -corner $corner -max_slew -max_capacitance -max_fanout -violators > $out/drv_$tag.rpt
 }
