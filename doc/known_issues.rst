@@ -102,18 +102,9 @@ Checks not run:
 
 * Line and branch coverage, the SymbiYosys proofs and the layout of the
   scheduler are not run yet; they come when the block is closed. CI runs its
-  lint, synthesis lint, tests and the mutants of eight units.
+  lint, synthesis lint, tests and the mutants of all ten units.
 * ``make synth-mcs`` and ``make model`` run outside CI. The equivalence of the
   scheduler's netlist and gate-level runs of it have not been run.
-* The mutant rows of the queue and the picker run outside CI (listed in
-  ``dv/mcs/mutants/README.rst``, not in ``ci_units``), because two of them
-  survive. M29 changes the reset value of the register that releases
-  dependents a cycle after a pick, which no entry can see since none exists
-  in the first cycle after reset. M32 changes a lint sink that drives
-  nothing. Both are equivalent by inspection; the table's two waivers are
-  taken by M06 and M13, and no equivalence proof of M29 and M32 is kept yet.
-* The miters that proved M06 and M13 equivalent were run by hand with
-  SymbiYosys and are not kept as a target.
 * The pipeline model takes about two minutes on eight threads; on two cores
   it may pass the five-minute limit of ``make model``. The message model
   checks progress as an invariant, not as a liveness property.
@@ -149,6 +140,10 @@ Weaknesses:
 * The host model's check that ``valid`` never waits for ``ready`` runs only
   where a test holds both readies low for stretches (``mcs_host_stall``),
   because a stretch must outlast the longest response of the traffic.
+* The equivalence proofs of the mutant rows (``make mutant-proofs``) compare
+  the unit's outputs with the assertion macros compiled out, and start the
+  registers without reset at zero in both copies rather than at any equal
+  value.
 * The message model leaves out decode errors, empty-mask writes, the scrub
   reserve and the read path's resynchronization; the pipeline model leaves
   out a second write entry, scrubs, ZQ, MRS and the firmware queue.

@@ -101,20 +101,41 @@ liveness property, whose proof did not finish at this size.
 Planted faults
 --------------
 
-``dv/mcs/mutants/mutants.tsv`` holds 30 one-line faults drawn with ``shuf``
-across the ten units; ``dv/mcs/mutants/README.rst`` says how. These are
-deliberate test bugs, applied to a copy of ``rtl/`` by ``make mutants`` and
-run against each row's unit test. The rows of eight units run in CI; the
-queue's and the picker's rows are drawn and run, and wait for the
-equivalence proofs of their two survivors (``doc/known_issues.rst``).
+``dv/mcs/mutants/mutants.tsv`` holds 34 one-line faults drawn with ``shuf``
+across the ten units, at least three in each; ``dv/mcs/mutants/README.rst``
+says how. These are deliberate test bugs, applied to a copy of ``rtl/`` by
+``make mutants`` and run against each row's unit test, and the rows of every
+unit run in CI. A row that survives its test needs a new test or an
+equivalence proof. ``make mutant-proofs``, which ``make mutants`` runs first,
+keeps those proofs: a SymbiYosys miter of the unit against the row applied to
+a copy, proved for every output and every cycle from reset. Waivers without a
+proof are limited to two, and none is used.
 
-==========================================  =========================================
+==========================================  =============================================
 Result (``make mutants``)                   Rows
-==========================================  =========================================
-Killed                                      26
-Waived as equivalent (M06, M13)             2
-Survived, equivalent, not yet waived        2 (M29 queue, M32 picker; outside CI)
-==========================================  =========================================
+==========================================  =============================================
+Killed by the row's test                    29
+Proved equivalent (``make mutant-proofs``)  5 (M06 ref, M13 ecc, M29 queue, M32 picker,
+                                            M36 resp)
+Waived                                      0
+==========================================  =============================================
+
+M06, M13 and M29 change the reset value of a register whose first value out
+of reset never reaches an output. M32 and M36 change lint sinks that drive
+nothing.
+
+CI must fit in 180 CPU-minutes on two cores. The times below were measured
+around the commands of ``make mutants`` with ``MUTANT_JOBS=3``, on a machine
+shared with other runs: about 10.6 CPU-minutes in all, of which 9.8 for the
+scheduler, mostly in its proofs.
+
+=====================================  ===========  ============  ==========
+Part of ``make mutants``               Wall         User          System
+=====================================  ===========  ============  ==========
+Scheduler proofs (5 rows)              653 s        507 s         9 s
+Scheduler rows (34 rows)               52 s         62 s          9 s
+Catalpa-PTS rows (30 rows)             32 s         43 s          5 s
+=====================================  ===========  ============  ==========
 
 Integration with Catalpa-PTS
 ----------------------------
