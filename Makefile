@@ -27,7 +27,7 @@ MCS_TESTLISTS := dv/mcs/unit/testlist dv/mcs/testlist
 # The scheduler in front of Catalpa-PTS, from the testbench only
 INTEG_TESTLISTS := dv/integ/testlist
 
-.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr pnr-mcs equiv equiv-mcs equiv-diff equiv-diff-mcs gls clean
+.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr pnr-mcs equiv equiv-mcs equiv-mcs-synth equiv-mcs-routed equiv-diff equiv-diff-mcs gls clean
 
 all: lint test elab
 
@@ -245,12 +245,18 @@ equiv-diff:
 MCS_EQUIV_OUT = $(BUILD)/equiv_mcs
 MCS_EQUIV_VARS = EQUIV_TOP=cpt_mcs_top EQUIV_FLIST=$(MCS_FLIST) EQUIV_DEFINE=CPT_MCS_ASAP7_MACROS EQUIV_PARAMS=none
 
-equiv-mcs:
+# The two proofs are targets of their own, so that make -j2 runs them at once
+equiv-mcs: equiv-mcs-synth equiv-mcs-routed
+
+equiv-mcs-synth:
+	@test -f $(MCS_SYNTH_OUT)/cpt_mcs_top.v || { echo "equiv-mcs: no netlist in $(MCS_SYNTH_OUT), run make synth-mcs"; exit 2; }
+	@echo "equivalence: synthesized netlist, log in $(MCS_EQUIV_OUT)/synth/run.log"
+	@$(MCS_EQUIV_VARS) $(EQUIV_RUN) $(MCS_SYNTH_OUT)/cpt_mcs_top.v $(MCS_SYNTH_OUT)/stages $(MCS_EQUIV_OUT)/synth $(call mcs_libs,SS)
+
+equiv-mcs-routed:
 	@test -f $(MCS_SYNTH_OUT)/cpt_mcs_top.v || { echo "equiv-mcs: no netlist in $(MCS_SYNTH_OUT), run make synth-mcs"; exit 2; }
 	@test -f $(MCS_PNR_RESULTS)/6_final.v || { echo "equiv-mcs: no routed netlist, run make pnr-mcs"; exit 2; }
-	@echo "equivalence: synthesized netlist"
-	@$(MCS_EQUIV_VARS) $(EQUIV_RUN) $(MCS_SYNTH_OUT)/cpt_mcs_top.v $(MCS_SYNTH_OUT)/stages $(MCS_EQUIV_OUT)/synth $(call mcs_libs,SS)
-	@echo "equivalence: routed netlist"
+	@echo "equivalence: routed netlist, log in $(MCS_EQUIV_OUT)/routed/run.log"
 	@$(MCS_EQUIV_VARS) $(EQUIV_RUN) $(MCS_PNR_RESULTS)/6_final.v $(MCS_SYNTH_OUT)/stages $(MCS_EQUIV_OUT)/routed $(call mcs_libs,SS)
 
 # prdata_o[3] of the scheduler is driven by an inverter, which becomes a buffer
