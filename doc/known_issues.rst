@@ -100,11 +100,22 @@ Scheduler
 
 Checks not run:
 
-* Line and branch coverage, the SymbiYosys proofs and the layout of the
-  scheduler are not run yet; they come when the block is closed. CI runs its
+* Line and branch coverage and the SymbiYosys proofs of the scheduler are
+  not run yet; they come when the block is closed. CI runs its
   lint, synthesis lint, tests and the mutants of all ten units.
-* ``make synth-mcs`` and ``make model`` run outside CI. The equivalence of the
-  scheduler's netlist and gate-level runs of it have not been run.
+* ``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``,
+  ``make equiv-diff-mcs`` and ``make model`` run outside CI, so a later RTL
+  change is not laid out or proved until someone runs them again
+  (``doc/mcs/signoff.rst`` gives the commit of the last run). Gate-level runs
+  of the scheduler's netlist have not been run.
+* The scheduler's equivalence proofs run with the control rule off, as those
+  of Catalpa-PTS do, and the rule was not tried on it. Glitches on its clears
+  are covered only by the structural check of ``make pnr-mcs``.
+* The scheduler's changed-netlist check runs on the synthesized netlist only.
+  It took 1,783 s of its 1,800 s budget on a loaded machine, so on a busier
+  one it can end without an answer, which fails the target.
+* The scheduler's GDS has not been through the platform's KLayout deck. Its
+  final design-rule check counts by the router's rules only.
 * The pipeline model takes about two minutes on eight threads; on two cores
   it may pass the five-minute limit of ``make model``. The message model
   checks progress as an invariant, not as a liveness property.
