@@ -14,9 +14,9 @@
 -- corrected, uncorrectable or timed out, and one of a poisoned burst only
 -- uncorrectable or timed out. A host read is checked at its pick, since its
 -- burst carries the data read then or an error status that is always
--- allowed on the way back. Deadlock is checked as an invariant (the block
--- can always take a step while it holds anything) rather than as a rumur
--- liveness property, whose proof does not finish in time at this size.
+-- allowed on the way back. Progress is checked as the invariant that the
+-- block can always take a step while it holds anything. A rumur liveness
+-- property was tried at this size and did not finish, so it is not used.
 --
 -- Left out, as cycle rules for the pipeline model: the forward's second
 -- response slot and the response array's write port, the resynchronization
