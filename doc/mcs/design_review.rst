@@ -69,10 +69,16 @@ run by ``make test``, and models run by ``make model``.
        window in which the PHY side refreshes, REFRESH_LATE follows and the
        DRAM gets the refreshes again afterwards.
      - Minor
-     - A training request is acknowledged only with no refresh owed, and the
-       credit is frozen while its acknowledge is high.
-     - ``mcs_m1_training_window``, ``mcs_m1_training_settled``, ``mcs_ref_unit``
-       and the ``formal/mcs_ref`` proof (``make formal``)
+     - A training request is acknowledged only with the credit between -7
+       and 0, and the ticks that fall while its acknowledge is high are
+       dropped, since the PHY pays them. The first refresh after
+       ``INIT_DONE`` brings the first tick, so the block counts ``T_REFI``
+       from the same refresh as the DRAM. The DRAM then never owes more than
+       the credit says.
+     - ``mcs_m1_training_window``, ``mcs_m1_training_settled``, the fifteen
+       ``mcs_win_credit_*`` lines (each window kind at -8, -7, 0,
+       ``REF_URGENT`` and eight owed), ``mcs_ref_unit`` and the
+       ``formal/mcs_ref`` proof (``make formal``)
    * - M2
      - The refresh target contradicted the postpone and pull-in policy.
      - Minor
