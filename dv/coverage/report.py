@@ -10,6 +10,20 @@ from pathlib import Path
 ROOT = Path(__file__).resolve().parent.parent.parent
 KNOWN_TYPES = ("line", "branch", "user")
 
+# Each block is gated on its own: the first scope whose RTL or testbench
+# folder holds a file takes it
+SCOPES = [
+    ("scheduler", ("rtl/mcs/", "dv/mcs/")),
+    ("Catalpa-PTS", ("rtl/", "dv/")),
+]
+
+
+def scope_of(file):
+    for name, prefixes in SCOPES:
+        if file.startswith(prefixes):
+            return name
+    raise ParseError(f"{file}: in no coverage scope")
+
 
 class ParseError(Exception):
     pass
@@ -108,7 +122,8 @@ def percent(hit, total):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("data")
-    parser.add_argument("--census", help="data whose points count, but never as hit")
+    parser.add_argument("--census", action="append", default=[],
+                        help="data whose points count, but never as hit (repeatable)")
     parser.add_argument("--exclusions", default=str(ROOT / "dv" / "coverage" / "exclusions"))
     parser.add_argument("--target", type=float, default=90.0)
     args = parser.parse_args()
@@ -117,8 +132,8 @@ def main():
         points = defaultdict(int)
         spans = {}
         read_points(args.data, points, spans)
-        if args.census:
-            read_points(args.census, points, spans, counted=False)
+        for census in args.census:
+            read_points(census, points, spans, counted=False)
         rules = read_exclusions(args.exclusions)
     except (OSError, ParseError) as error:
         print(f"coverage report: {error}")
@@ -146,43 +161,49 @@ def main():
         else:
             covers.append((file, line, comment, count))
 
-    files = sorted(set(line_state) | set(branches))
-    print(f"{'file':32s} {'lines':>15s} {'%':>6s} {'branches':>15s} {'%':>6s}")
-    totals = [0, 0, 0, 0]
-    for file in files:
-        lines_hit = sum(line_state[file].values())
-        lines_all = len(line_state[file])
-        branch_hit, branch_all = branches[file]
-        totals = [totals[0] + lines_hit, totals[1] + lines_all,
-                  totals[2] + branch_hit, totals[3] + branch_all]
-        print(f"{file:32s} {lines_hit:>7d}/{lines_all:<7d} {percent(lines_hit, lines_all):6.1f} "
-              f"{branch_hit:>7d}/{branch_all:<7d} {percent(branch_hit, branch_all):6.1f}")
-    line_pct = percent(totals[0], totals[1])
-    branch_pct = percent(totals[2], totals[3])
-    print(f"{'total':32s} {totals[0]:>7d}/{totals[1]:<7d} {line_pct:6.1f} "
-          f"{totals[2]:>7d}/{totals[3]:<7d} {branch_pct:6.1f}")
+    # One table and one gate per block
+    failed = []
+    for scope, _prefixes in SCOPES:
+        files = sorted(f for f in set(line_state) | set(branches) if scope_of(f) == scope)
+        print(f"{scope}")
+        print(f"{'file':32s} {'lines':>15s} {'%':>6s} {'branches':>15s} {'%':>6s}")
+        totals = [0, 0, 0, 0]
+        for file in files:
+            lines_hit = sum(line_state[file].values())
+            lines_all = len(line_state[file])
+            branch_hit, branch_all = branches[file]
+            totals = [totals[0] + lines_hit, totals[1] + lines_all,
+                      totals[2] + branch_hit, totals[3] + branch_all]
+            print(f"{file:32s} {lines_hit:>7d}/{lines_all:<7d} {percent(lines_hit, lines_all):6.1f} "
+                  f"{branch_hit:>7d}/{branch_all:<7d} {percent(branch_hit, branch_all):6.1f}")
+        line_pct = percent(totals[0], totals[1])
+        branch_pct = percent(totals[2], totals[3])
+        print(f"{'total':32s} {totals[0]:>7d}/{totals[1]:<7d} {line_pct:6.1f} "
+              f"{totals[2]:>7d}/{totals[3]:<7d} {branch_pct:6.1f}")
 
-    # Cover points
-    missed = [c for c in covers if c[3] == 0]
-    print(f"\ncover points: {len(covers) - len(missed)} of {len(covers)} hit")
-    for file, line, name, _count in missed:
-        print(f"  not hit: {name} ({file}:{line})")
+        scope_covers = [c for c in covers if scope_of(c[0]) == scope]
+        missed = [c for c in scope_covers if c[3] == 0]
+        print(f"cover points: {len(scope_covers) - len(missed)} of {len(scope_covers)} hit")
+        for file, line, name, _count in missed:
+            print(f"  not hit: {name} ({file}:{line})")
+        print()
+
+        if not files:
+            failed.append(f"{scope}: no RTL coverage points")
+        if line_pct < args.target:
+            failed.append(f"{scope}: line coverage {line_pct:.1f}% below {args.target:.0f}%")
+        if branch_pct < args.target:
+            failed.append(f"{scope}: branch coverage {branch_pct:.1f}% below {args.target:.0f}%")
+        if missed:
+            failed.append(f"{scope}: {len(missed)} cover points not hit")
 
     # Exclusions
-    print(f"\nexclusions: {dropped} points left out by {len(rules)} rules")
+    print(f"exclusions: {dropped} points left out by {len(rules)} rules")
     stale = [r for r in rules if r["used"] == 0]
     for rule in rules:
         print(f"  {rule['file']} {rule['selector']}: {rule['used']} points, {rule['reason']}")
     for rule in stale:
         print(f"  {rule['where']}: exclusion matches no point")
-
-    failed = []
-    if line_pct < args.target:
-        failed.append(f"line coverage {line_pct:.1f}% below {args.target:.0f}%")
-    if branch_pct < args.target:
-        failed.append(f"branch coverage {branch_pct:.1f}% below {args.target:.0f}%")
-    if missed:
-        failed.append(f"{len(missed)} cover points not hit")
     if stale:
         failed.append(f"{len(stale)} exclusions match nothing")
     for reason in failed:
