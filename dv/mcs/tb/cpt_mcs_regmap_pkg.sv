@@ -239,6 +239,7 @@ package cpt_mcs_regmap_pkg;
   endfunction
 
   function automatic string reg_name(reg_addr_t offset);
+    /*verilator no_inline_task*/
     case (offset)
       RegId: return "ID";
       RegCtrl: return "CTRL";
