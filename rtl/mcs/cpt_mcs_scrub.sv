@@ -112,7 +112,7 @@ module cpt_mcs_scrub
         offer_valid_d = 1'b1;
         offer_addr_d  = ce_addr_q[0];
         offer_src_d   = SrcCe;
-      end else if (cfg_i.scrub_en) begin
+      end else begin  // only SCRUB_EN can have made this tick
         offer_valid_d = 1'b1;
         offer_addr_d  = walk_q;
         offer_src_d   = SrcWalk;
