@@ -790,12 +790,13 @@ module tb_cpt_mcs_dfi;
   endtask
 
   // RD_TIMEOUT below the specification's minimum, so the discard ends while
-  // tags are still being answered: reads resume only after the last answer
-  task automatic short_timeout();
+  // tags are still being answered: reads resume only after the last answer.
+  // At 0 there is no discard at all.
+  task automatic short_timeout(int timeout_cycles);
     cfg_t c;
     c            = default_cfg();
-    c.rd_timeout = 8'd4;
-    start("timeout_shorter_than_answers", c);
+    c.rd_timeout = 8'(timeout_cycles);
+    start($sformatf("timeout_%0d_shorter_than_answers", timeout_cycles), c);
     default_phase   = 1;
     drop[next_n+12] = 1;
     reads(30, 0);
@@ -945,7 +946,8 @@ module tb_cpt_mcs_dfi;
     lost_burst(0, 64);
     lost_burst(2, 16 + 2 + 4);
     lost_shift();
-    short_timeout();
+    short_timeout(4);
+    short_timeout(0);
     late_burst(1);
     late_burst(4);
     early_burst();

@@ -27,6 +27,7 @@ module tb_cpt_mcs_ref;
   row_cmd_t                row_issue;
   col_cmd_t                col_issue;
   logic                    cmdq_push;
+  bit                      push_into_full = 0;
   fw_cmd_t                 cmdq_cmd;
   logic                    cmdq_full;
   logic     [CmdqCntW-1:0] cmdq_count;
@@ -583,7 +584,7 @@ module tb_cpt_mcs_ref;
 
     // Firmware pushes and the levels
     cmdq_push = 1'b0;
-    if (push_list.size() != 0 && !cmdq_full) begin
+    if (push_list.size() != 0 && (!cmdq_full || push_into_full)) begin
       cmdq_push = 1'b1;
       cmdq_cmd  = push_list.pop_front();
     end
@@ -1209,6 +1210,14 @@ module tb_cpt_mcs_ref;
     push_wait();
     @(posedge clk);
     if (!cmdq_full || cmdq_count != CmdqCntW'(CmdqDepth)) fail("queue not full after eight pushes");
+
+    // The registers never push into a full queue, but the unit drops such a push
+    push_into_full = 1;
+    push(FwWait, 30);
+    push_wait();
+    push_into_full = 0;
+    @(posedge clk);
+    if (cmdq_count != CmdqCntW'(CmdqDepth)) fail("push into the full queue was taken");
     done_before = n_cmdq_done;
     wait_cmdq_empty(1000);
     wait_cycles(2);
