@@ -578,6 +578,22 @@ module cpt_mcs_intake
   `CPT_MCS_COVER(CoverAckFull, ack_count_q == AckCntW'(AckDepth))
   `CPT_MCS_COVER(CoverScrubRetry, outcome == OutRetry)
   `CPT_MCS_COVER(CoverScrubEntry, outcome == OutScrub)
+
+  // A new entry waits on the youngest entry of its address that has not
+  // issued, and on nothing when every such entry has
+  ent_vec_t unissued_match;
+  ent_vec_t dep_ahead;
+
+  always_comb begin
+    unissued_match = live_match & ~{wr_picked_i, {RdEntries{1'b0}}};
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      dep_ahead[e] = !unissued_match[e] || ent_idx_t'(e) == dep_o || ent_older_i[e][dep_o];
+    end
+  end
+
+  `CPT_MCS_ASSERT(DepOnYoungestUnissued,
+                  alloc_o |-> dep_valid_o == (unissued_match != '0)
+                  && (!dep_valid_o || (unissued_match[dep_o] && &dep_ahead)))
 `endif
 
 endmodule

@@ -568,6 +568,41 @@ module cpt_mcs_queue
   `CPT_MCS_COVER(CoverScrubWriteBack, fill_ret && fill_scrub_only && fill_corr)
   `CPT_MCS_COVER(CoverRelease, issue_valid_q && |(dep_valid_q & release_vec))
   `CPT_MCS_COVER(CoverQueuesFull, valid_q == '1)
+
+  // Chain order: an issue or a retire passes no older entry of its address
+  // that has not issued, no dependency names an issued write, and the write
+  // data of one address is asked for in acceptance order
+  ent_idx_t              retire_entry;
+  ent_vec_t              pick_pass_ok;
+  ent_vec_t              retire_pass_ok;
+  ent_vec_t              dep_unissued;
+  wr_vec_t               wdata_order_ok;
+
+  assign retire_entry = {1'b1, fill_entry};
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      logic issued;
+      issued = ent_is_write(ent_idx_t'(e)) && picked_q[WrIdxW'(e)];
+      pick_pass_ok[e] = !(valid_q[e] && !issued && ent_idx_t'(e) != col_issue_i.entry
+                          && addr_q[e] == addr_q[col_issue_i.entry]
+                          && older_q[e][col_issue_i.entry]);
+      retire_pass_ok[e] = !(valid_q[e] && !issued && ent_idx_t'(e) != retire_entry
+                            && addr_q[e] == addr_q[retire_entry] && older_q[e][retire_entry]);
+      dep_unissued[e] = !(valid_q[e] && dep_valid_q[e]) || release_vec[e]
+                     || !(ent_is_write(dep_q[e]) && picked_q[dep_q[e][WrIdxW-1:0]]);
+    end
+    for (int unsigned w = 0; w < WrEntries; w++) begin
+      wdata_order_ok[w] = !(valid_q[RdEntries+w] && picked_q[w] && WrIdxW'(w) != wdata_entry_i
+                            && addr_q[RdEntries+w] == addr_q[{1'b1, wdata_entry_i}]
+                            && older_q[RdEntries+w][{1'b1, wdata_entry_i}]);
+    end
+  end
+
+  `CPT_MCS_ASSERT(PickInChainOrder, col_issue_i.valid |-> &pick_pass_ok)
+  `CPT_MCS_ASSERT(RetireInChainOrder, fill_retire |-> &retire_pass_ok)
+  `CPT_MCS_ASSERT(DependencyNotIssued, &dep_unissued)
+  `CPT_MCS_ASSERT(WdataInAcceptOrder, wdata_req_i |-> &wdata_order_ok)
 `endif
 
   // The queue reads only AGE_LIMIT of the configuration
