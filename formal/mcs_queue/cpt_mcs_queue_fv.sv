@@ -497,36 +497,6 @@ module cpt_mcs_queue_fv
     older_unissued = 1'b0;
     listed = 1'b0;
     if (rst_ni && !init_q) begin
-      // Only the entries in use are ever valid
-      assert ((ent_valid & ~live_vec) == '0);
-
-      // Age: a new entry is younger than every entry valid before it, and
-      // the order of two entries never changes while both are valid
-      for (int unsigned i = 0; i < Live; i++) begin
-        for (int unsigned j = 0; j < Live; j++) begin
-          e = live_idx(i);
-          o = live_idx(j);
-          if (i == j && ent_valid[e]) begin
-            assert (!ent_older[e][e]);
-          end
-          if (i != j && ent_valid[e] && ent_valid[o]) begin
-            assert (ent_older[e][o] != ent_older[o][e]);
-            if (alloc_q && alloc_entry_q == o && valid_q[e]) begin
-              assert (ent_older[e][o]);
-            end
-            if (valid_q[e] && valid_q[o]) begin
-              assert (ent_older[e][o] == older_q[i][o]);
-            end
-            for (int unsigned k = 0; k < Live; k++) begin
-              d = live_idx(k);
-              if (ent_valid[d] && ent_older[e][o] && ent_older[o][d]) begin
-                assert (ent_older[e][d]);
-              end
-            end
-          end
-        end
-      end
-
       // An issue passes no older entry of its address that has not issued:
       // no read ahead of an older write, no write ahead of an older read
       // or write, no fill read ahead of either
@@ -574,6 +544,19 @@ module cpt_mcs_queue_fv
         end
       end
 
+      // A merge goes into the youngest entry of its address, a write entry
+      // that has not issued and is not a write candidate of the picker
+      if (iq_merge) begin
+        assert (ent_is_write(iq_entry) && ent_valid[iq_entry] && ent_addr[iq_entry] == iq_addr);
+        assert (!picked_q[intake_wr] && !wr_cand_i[iq_entry]);
+        for (int unsigned j = 0; j < Live; j++) begin
+          o = live_idx(j);
+          if (o != iq_entry && ent_valid[o] && ent_addr[o] == iq_addr) begin
+            assert (ent_older[o][iq_entry]);
+          end
+        end
+      end
+
       // No entry depends on an issued entry: a waiting entry names a valid
       // older entry of its address that has not issued, or one that issued
       // in the last cycle and releases it now
@@ -592,18 +575,54 @@ module cpt_mcs_queue_fv
       end
 
       // Write entries free in issue order: the data is asked for while the
-      // entry still holds it, and a write entry leaves only at its data
-      // request or a retire; a read entry leaves only at its pick
+      // entry still holds it, and no older issued write of its address is
+      // still waiting for its data request
       if (wdata_req_i) begin
         assert (ent_valid[{1'b1, wdata_entry_i}] && picked_q[wdata_entry_i]);
         for (int unsigned w = 0; w < LiveWr; w++) begin
           o = live_idx(LiveRd + w);
           if (WrIdxW'(w) != wdata_entry_i) begin
-            assert (!(ent_valid[o] && picked_q[w] && ent_addr[o] == ent_addr[{1'b1, wdata_entry_i}] &&
+            assert (!(ent_valid[o] && picked_q[w] &&
+                      ent_addr[o] == ent_addr[{1'b1, wdata_entry_i}] &&
                       ent_older[o][{1'b1, wdata_entry_i}]));
           end
         end
       end
+
+      // Invariants for the induction
+
+      // Only the entries in use are ever valid
+      assert ((ent_valid & ~live_vec) == '0);
+
+      // Age: a new entry is younger than every entry valid before it, and
+      // the order of two entries never changes while both are valid
+      for (int unsigned i = 0; i < Live; i++) begin
+        for (int unsigned j = 0; j < Live; j++) begin
+          e = live_idx(i);
+          o = live_idx(j);
+          if (i == j && ent_valid[e]) begin
+            assert (!ent_older[e][e]);
+          end
+          if (i != j && ent_valid[e] && ent_valid[o]) begin
+            assert (ent_older[e][o] != ent_older[o][e]);
+            if (alloc_q && alloc_entry_q == o && valid_q[e]) begin
+              assert (ent_older[e][o]);
+            end
+            if (valid_q[e] && valid_q[o]) begin
+              assert (ent_older[e][o] == older_q[i][o]);
+            end
+            for (int unsigned k = 0; k < Live; k++) begin
+              d = live_idx(k);
+              if (ent_valid[d] && ent_older[e][o] && ent_older[o][d]) begin
+                assert (ent_older[e][d]);
+              end
+            end
+          end
+        end
+      end
+
+      // An entry leaves only at its pick (read), its data request or a
+      // retire (write), and appears only at its allocation
       for (int unsigned i = 0; i < Live; i++) begin
         e = live_idx(i);
         if (valid_q[e] && !ent_valid[e]) begin
@@ -629,7 +648,7 @@ module cpt_mcs_queue_fv
         end
       end
 
-      // Invariants tying the queue to the model, for the induction
+      // Write entry state against the model
       for (int unsigned w = 0; w < WrEntries; w++) begin
         assert (!flight_q[w] || ent_valid[RdEntries+w]);
       end

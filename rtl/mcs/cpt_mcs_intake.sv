@@ -594,6 +594,17 @@ module cpt_mcs_intake
   `CPT_MCS_ASSERT(DepOnYoungestUnissued,
                   alloc_o |-> dep_valid_o == (unissued_match != '0)
                   && (!dep_valid_o || (unissued_match[dep_o] && &dep_ahead)))
+
+  // A merge goes into the youngest entry of its address
+  ent_vec_t merge_ahead;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      merge_ahead[e] = !live_match[e] || ent_idx_t'(e) == entry_o || ent_older_i[e][entry_o];
+    end
+  end
+
+  `CPT_MCS_ASSERT(MergeIntoYoungest, merge_o |-> live_match[entry_o] && &merge_ahead)
 `endif
 
 endmodule
