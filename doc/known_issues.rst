@@ -158,3 +158,10 @@ Weaknesses:
 * The message model leaves out decode errors, empty-mask writes, the scrub
   reserve and the read path's resynchronization; the pipeline model leaves
   out a second write entry, scrubs, ZQ, MRS and the firmware queue.
+* The intake and queue proof of ``make formal`` (``formal/mcs_queue``) holds
+  for two burst addresses, byte masks in two halves and at most three read
+  and three write entries in use, so it never reaches a full queue or the
+  stalls that come with one. Those are left to the unit and top-level tests.
+  The ECC proof checks the decoder's own rules (clean beats pass, a
+  correction gives a codeword, an even syndrome is uncorrectable) on beat 0
+  only; its end-to-end checks cover all eight beats.
