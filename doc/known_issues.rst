@@ -116,6 +116,10 @@ Checks not run:
   one it can end without an answer, which fails the target.
 * The scheduler's GDS has not been through the platform's KLayout deck. Its
   final design-rule check counts by the router's rules only.
+* ``make equiv-mcs`` writes its reference from the RTL as it stands, not from
+  the RTL that ``make synth-mcs`` read. After an RTL change between the two,
+  a proof ended INCONCLUSIVE rather than with a difference, so the two must
+  run on the same RTL.
 * The pipeline model takes about two minutes on eight threads; on two cores
   it may pass the five-minute limit of ``make model``. The message model
   checks progress as an invariant, not as a liveness property.
@@ -158,6 +162,17 @@ Weaknesses:
 * The message model leaves out decode errors, empty-mask writes, the scrub
   reserve and the read path's resynchronization; the pipeline model leaves
   out a second write entry, scrubs, ZQ, MRS and the firmware queue.
+* The picker's proof (``formal/mcs_pick``) drives four read and four write
+  entries with two row bits. It holds only as far as its assumptions about
+  the units around the picker hold. The bank unit's ready bits are taken to
+  honour every command up to the cycle before, the slot count never to show
+  a taken slot, an entry to keep its bank and row while valid, and a picked
+  command to be gone from its entry in the next cycle. An entry picked again
+  two or more cycles later is therefore not excluded by the proof.
+* The DFI unit's proof (``formal/mcs_dfi``) limits ``RD_LATENCY`` to 40 and
+  ``RD_SLACK`` to 2. It does not show that a head tag whose window has
+  passed always starts a resynchronization, because the induction for it did
+  not close.
 * The intake and queue proof of ``make formal`` (``formal/mcs_queue``) holds
   for two burst addresses, byte masks in two halves and at most three read
   and three write entries in use, so it never reaches a full queue or the
