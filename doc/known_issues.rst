@@ -106,8 +106,19 @@ Checks not run:
 * ``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``,
   ``make equiv-diff-mcs`` and ``make model`` run outside CI, so a later RTL
   change is not laid out or proved until someone runs them again
-  (``doc/mcs/signoff.rst`` gives the commit of the last run). Gate-level runs
-  of the scheduler's netlist have not been run.
+  (``doc/mcs/signoff.rst`` gives the commit of the last run). ``make gls-mcs``
+  runs outside CI too.
+* The gate-level runs of ``make gls-mcs`` are untimed (no SDF) and use the
+  typical cell models, so timing rests on the static timing of
+  ``make synth-mcs`` and ``make pnr-mcs``. They run the synthesized netlist.
+  The routed netlist was run by hand on four lines only, and from an earlier
+  RTL. ``mcs_fig_refresh`` counts 100 tREFI there instead of 1,000. The X
+  check covers control outputs only, and data is judged by the reference
+  model alone.
+* The PDK has no model of ``fakeregfile_32x46``. The gate-level model is our
+  own, written from the macro's pins and the wrapper's behavior, and has not
+  been compared with the macro itself. Only tests that fill the response
+  slots read it.
 * The scheduler's equivalence proofs run with the control rule off, as those
   of Catalpa-PTS do, and the rule was not tried on it. Glitches on its clears
   are covered only by the structural check of ``make pnr-mcs``.
@@ -132,6 +143,12 @@ Failing tests and missed targets:
   one bank are ``T_RC`` (19 cycles) apart, so at the reset timings the fourth
   row cannot open before about 256 + 13 + 3 × 19 cycles. Two misses meet the
   target (290 cycles).
+* ``make synth-mcs`` misses setup at the slow corner on the latest RTL, so
+  it fails and ``make gls-mcs`` stops after it. After the maintenance unit's
+  credit floor at eight pulled in, the worst path ran from ``u_ref.hold_q``
+  through 31 levels to ``u_bank.quiet_o`` with -34.1 ps. After the queue's
+  merge into the youngest entry it ran from ``u_queue.valid_q[9]`` to
+  ``u_queue.data_q`` with -64.4 ps.
 
 Weaknesses:
 
