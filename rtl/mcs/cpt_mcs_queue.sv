@@ -118,6 +118,11 @@ module cpt_mcs_queue
   mask_t      [ WrEntries-1:0] hmask_q;
   data_t      [ WrEntries-1:0] data_q;
 
+  // Host data written into the array one cycle late
+  wr_vec_t                     host_wr_q;
+  mask_t                       host_mask_q;
+  data_t                       host_data_q;
+
   // Issues whose dependants are released in the next cycle
   logic                        issue_valid_q;
   ent_idx_t                    issue_idx_q;
@@ -325,19 +330,55 @@ module cpt_mcs_queue
     end
   end
 
-  // Data array in flops, with a write enable per byte. Host bytes of an
-  // allocation or a merge win over the bytes of a fill.
+  // Host bytes of an allocation or a merge are registered and written into
+  // the array in the next cycle, because the entry choice of intake arrives
+  // late and fans out to every byte enable. The readers below take the
+  // registered bytes over the array's in that cycle. A fill in the same
+  // cycle writes only bytes outside the host mask, which then already holds
+  // the registered bytes, so the two never meet.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      host_wr_q <= '0;
+    end else begin
+      host_wr_q <= alloc_vec[NumEntries-1:RdEntries] | merge_vec;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    host_mask_q <= mask_i;
+    host_data_q <= data_i;
+  end
+
+  // Data array in flops, with a write enable per byte
   always_ff @(posedge clk_i) begin
     for (int unsigned w = 0; w < WrEntries; w++) begin
       for (int unsigned b = 0; b < MaskW; b++) begin
-        if ((alloc_vec[RdEntries+w] || merge_vec[w]) && mask_i[b]) begin
-          data_q[w][b*ByteW+:ByteW] <= data_i[b*ByteW+:ByteW];
+        if (host_wr_q[w] && host_mask_q[b]) begin
+          data_q[w][b*ByteW+:ByteW] <= host_data_q[b*ByteW+:ByteW];
         end else if (fill_vec[w] && !fill_retire && fill_bytes[b]) begin
           data_q[w][b*ByteW+:ByteW] <= dec_i.data[b*ByteW+:ByteW];
         end
       end
     end
   end
+
+  // Array read with the host bytes of the last cycle
+  function automatic data_t read_data(logic [WrIdxW-1:0] entry);
+    data_t word;
+    word = data_q[entry];
+    if (host_wr_q[entry]) begin
+      for (int unsigned b = 0; b < MaskW; b++) begin
+        if (host_mask_q[b]) begin
+          word[b*ByteW+:ByteW] = host_data_q[b*ByteW+:ByteW];
+        end
+      end
+    end
+    return word;
+  endfunction
+
+  `CPT_MCS_ASSERT(HostWriteApartFromFill,
+                  !(fill_ret && !fill_retire && host_wr_q[fill_entry]
+                    && |(host_mask_q & fill_bytes)))
 
   // ---------------------------------------------------------------------------
   // Outputs toward the picker
@@ -429,7 +470,7 @@ module cpt_mcs_queue
   // Intake side
   // ---------------------------------------------------------------------------
 
-  assign fwd_data_o  = data_q[fwd_entry_i];
+  assign fwd_data_o  = read_data(fwd_entry_i);
   assign wr_full_o   = full_q;
   assign wr_picked_o = picked_q;
   assign wr_poison_o = poison_q;
@@ -457,7 +498,7 @@ module cpt_mcs_queue
 
   always_ff @(posedge clk_i) begin
     if (wdata_req_i) begin
-      wdata_q <= data_q[wdata_entry_i];
+      wdata_q <= read_data(wdata_entry_i);
     end
   end
 
