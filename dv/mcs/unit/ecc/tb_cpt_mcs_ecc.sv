@@ -68,6 +68,7 @@ module tb_cpt_mcs_ecc;
   // ---------------------------------------------------------------------------
 
   function automatic logic [7:0] ref_check(logic [31:0] data);
+    /*verilator no_inline_task*/
     logic [7:0] check;
     check = '0;
     for (int k = 0; k < 8; k++) begin
