@@ -143,15 +143,15 @@ Failing tests and missed targets:
   one bank are ``T_RC`` (19 cycles) apart, so at the reset timings the fourth
   row cannot open before about 256 + 13 + 3 × 19 cycles. Two misses meet the
   target (290 cycles).
-* ``make synth-mcs`` misses setup at the slow corner on the latest RTL, so
-  it fails and ``make gls-mcs`` stops after it. After the maintenance unit's
-  credit floor at eight pulled in, the worst path ran from ``u_ref.hold_q``
-  through 31 levels to ``u_bank.quiet_o`` with -34.1 ps. After the queue's
-  merge into the youngest entry it ran from ``u_queue.valid_q[9]`` to
-  ``u_queue.data_q`` with -64.4 ps.
 
 Weaknesses:
 
+* ``make synth-mcs`` meets setup by only 9.2 ps at the slow corner. The
+  margin moves by tens of ps with unrelated RTL changes: after the
+  maintenance unit's credit floor the worst path (``u_ref.hold_q`` to
+  ``u_bank.quiet_o``) missed by 34.1 ps, and later the queue's data array
+  missed by 64.4 ps until its host write was registered. The routed figures
+  are in ``doc/mcs/signoff.rst``.
 * The refresh credit matches the DRAM's own count only if the DRAM starts
   counting at the block's first refresh after ``INIT_DONE``. A firmware REF
   between the initialization ZQCL and ``INIT_DONE``, or a count restarted by
