@@ -98,6 +98,52 @@ threads (``make model``). The message model checks progress as an invariant
 (the block can always take a step while it holds anything), not as a rumur
 liveness property, whose proof did not finish at this size.
 
+Proofs
+------
+
+``make formal`` runs five SymbiYosys harnesses of the scheduler beside
+Catalpa-PTS's, each a ``prove`` task by k-induction and a ``cover`` task that
+shows the harness reaches the states the properties are about. A task that
+ends undecided or by time-out (900 s) fails the target. Every proved property
+is also a concurrent assertion in its unit, so the simulator checks it in
+every test. Each harness states its assumptions and reductions in its
+header, and ``doc/known_issues.rst`` lists what they leave out.
+
+=====================  =======================================================  ======  ======
+Harness                What is proved                                           Prove   Cover
+                                                                                depth   depth
+=====================  =======================================================  ======  ======
+``formal/mcs_pick``    One column and one row command a cycle, each from its    6       12
+                       own entry; no bank in two consecutive cycles; the
+                       direction turnaround (tWTR_S/L, tRTW), tCCD_S/L,
+                       tRRD_S/L and tFAW in cycles; nothing under the hold or
+                       in the cycle after a maintenance command; host reads
+                       only with a free slot
+``formal/mcs_dfi``     The in-flight tag queue never overflows or pops when     8       36
+                       empty, every answer is the oldest unanswered tag, and a
+                       burst pairs only inside its head's due window
+``formal/mcs_queue``   No dependency on an issued entry, no write while its     4       20
+                       fill is in flight, write entries free and take their
+                       data in issue order, issues and retires in chain order
+                       (no read ahead of an older write to its address, no
+                       write ahead of an older read), merges into the youngest
+                       entry only
+``formal/mcs_ecc``     Every single-bit error of every beat corrected to the    5       6
+                       encoded data, every double-bit error uncorrectable,
+                       clean beats unchanged, poison uncorrectable
+``formal/mcs_ref``     The refresh credit within -8 to 9 and moved only by      8       48
+                       ticks and paid refreshes; REF, MRS and ZQ only with
+                       every bank closed; the PHY-master acknowledge only
+                       after the bank timings are met; a training acknowledge
+                       only at a credit from -7 to 0; ticks dropped only in a
+                       training window
+=====================  =======================================================  ======  ======
+
+Each harness was checked against faults planted in a copy of its unit (a
+missing timing term or mask in the picker, a shifted head pointer in the DFI
+unit, a dependency on a picked write and a fill-time release in the queue,
+the two -8 guards in the maintenance unit), and each of those proofs failed.
+
 Planted faults
 --------------
 
