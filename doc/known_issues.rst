@@ -100,9 +100,8 @@ Scheduler
 
 Checks not run:
 
-* Line and branch coverage and the SymbiYosys proofs of the scheduler are
-  not run yet; they come when the block is closed. CI runs its
-  lint, synthesis lint, tests and the mutants of all ten units.
+* Line and branch coverage of the scheduler is not run yet. CI runs its
+  lint, synthesis lint, tests, proofs and the mutants of all ten units.
 * ``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``,
   ``make equiv-diff-mcs`` and ``make model`` run outside CI, so a later RTL
   change is not laid out or proved until someone runs them again
