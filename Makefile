@@ -104,7 +104,7 @@ top: ucode
 COVERAGE_JOBS ?= $(shell nproc)
 
 coverage: ucode
-	$(PYTHON) dv/coverage/run_coverage.py dv/unit/testlist dv/tests/testlist --out $(BUILD)/coverage \
+	$(PYTHON) dv/coverage/run_coverage.py dv/unit/testlist dv/tests/testlist $(MCS_TESTLISTS) --out $(BUILD)/coverage \
 	  --jobs $(COVERAGE_JOBS)
 
 # SymbiYosys proofs and covers of the harnesses under formal/
