@@ -100,8 +100,23 @@ Scheduler
 
 Checks not run:
 
-* Line and branch coverage of the scheduler is not run yet. CI runs its
-  lint, synthesis lint, tests, proofs and the mutants of all ten units.
+* ``make coverage`` gates the scheduler's lines and branches at 90% and needs
+  every ``CPT_MCS_COVER`` hit (all 47 were, at 99.4% of lines and 99.6% of
+  branches). The maintenance unit is short of full coverage. No test reaches
+  lines 237-238 (a refresh paid at the credit floor), 448-450 (the PREA job)
+  and 559 (the default arm of the state machine) of ``cpt_mcs_ref.sv``, nor
+  the false arms at 464 (CKE low in a sequence that is not a PHY-master
+  window) and 538 (a window refresh not yet fresh).
+* Three scheduler exclusions stand in ``dv/coverage/exclusions``, keyed to
+  line numbers: the bare ``return`` arms of ``cpt_mcs_resp.sv`` (66, 70-72)
+  and ``cpt_mcs_pick.sv`` (612), which Verilator does not count, and the
+  assertion-only collision flag of ``cpt_mcs_dfi.sv`` (571). An edit above
+  those lines must move them.
+* ``make coverage`` runs 12 of the scheduler's tests. The others are in
+  ``dv/coverage/skip``, drawn by ``dv/coverage/redundant.py`` from one run, so
+  an RTL change can leave a point that only a skipped test hit, and the list
+  must then be drawn again. ``mcs_fig_refresh`` is left out for its cost
+  without its points being measured.
 * ``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``,
   ``make equiv-diff-mcs`` and ``make model`` run outside CI, so a later RTL
   change is not laid out or proved until someone runs them again
@@ -136,6 +151,11 @@ Checks not run:
 
 Failing tests and missed targets:
 
+* ``mcs_reset_first_cycle`` fails under Verilator (``make coverage``) with the
+  assertion ``ApbAccessAfterSetup`` of ``cpt_mcs_regs`` at 1,979 ns, while it
+  passes under the simulator of ``make test``. The test forces the APB pins a
+  quarter period after the clock edges. The cause was not examined, and the
+  test is in ``dv/coverage/skip``.
 * ``mcs_s2_four_misses`` and ``mcs_pick_s2_four``: with four misses to four
   rows of one bank behind a row-hit stream, the last is issued 328 cycles
   after acceptance against the target of AGE_LIMIT + 64 = 320. Activates to

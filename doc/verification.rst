@@ -13,19 +13,21 @@ RTL file. ``dv/coverage/run_coverage.py`` does the builds and runs, and
 ``dv/coverage/report.py`` the table. CI runs the target after ``make test``.
 
 The target fails when a testbench does not build, a test fails (a listed known
-failure excepted), a data line cannot be parsed, lines or branches of the RTL
-as a whole are below 90%, a cover point was never hit or an exclusion matches
-nothing. The cover points are the cover properties of the RTL and those of the
-top-level testbench's checkers.
+failure excepted), a data line cannot be parsed, lines or branches of either
+block's RTL are below 90%, a cover point was never hit or an exclusion matches
+nothing. The two blocks are counted and gated apart: ``rtl/mcs/`` is the
+scheduler's (``doc/mcs/verification.rst``), the rest of ``rtl/`` is
+Catalpa-PTS's. The cover points are the cover properties of the RTL and those
+of the top-level testbench's checkers.
 
-We count a point once per source location, summed over every instance and
-run, so a module that is used in several testbenches gets the union. A census
-build of ``cpt_top`` is elaborated and stopped at time zero, and its points are
-added with no hits, so RTL that no test reaches still counts against the
-total. A line is hit when every block that contains it was entered. A branch
-is one arm of an ``if`` or of a ``?:``. ``dv/coverage/coverage.vlt`` switches
-the line and branch counters off in the testbench code, which keeps them out
-of the build.
+We count a point once per source location, summed over every instance and run,
+so a module that is used in several testbenches gets the union. Census builds
+of ``cpt_top`` and ``cpt_mcs_top`` are elaborated and stopped at time zero, and
+their points are added with no hits, so RTL that no test reaches still counts
+against the total. A line is hit when every block that contains it was entered.
+A branch is one arm of an ``if`` or of a ``?:``. ``dv/coverage/coverage.vlt``
+switches the line and branch counters off in the testbench code, which keeps
+them out of the build.
 
 Each testbench and parameter set is built once, and all of its tests run from
 that one binary. Four builds run at a time, the four top-level parameter sets

@@ -227,9 +227,107 @@ Integration: longest update window                     < 200 cycles    190 (``in
 Integration: requests checked, none corrupted          all             226,760 (``integ_drift``)
 =====================================================  ==============  ==========================
 
+Coverage
+--------
+
+``make coverage`` runs both scheduler lists under Verilator beside
+Catalpa-PTS's, with the same scripts, data merge and report
+(``doc/verification.rst``). The report counts ``rtl/mcs/`` apart from the
+rest of ``rtl/`` and fails the target when the scheduler's lines or branches
+are below 90% or one of its cover points (the ``CPT_MCS_COVER`` properties;
+the scheduler testbenches have none of their own) was never hit. A census
+build of ``cpt_mcs_top`` adds, unhit, the points that no test reaches.
+
+The figures below come from ``dv/coverage/run_coverage.py`` as ``make
+coverage`` calls it, limited to the scheduler's tests (``--only '^mcs_'``),
+with the runs that the skip list leaves in:
+
+==========================  =====================  =====================
+File                        Lines                  Branches
+==========================  =====================  =====================
+``cpt_mcs_bank.sv``         42 / 42                84 / 84
+``cpt_mcs_dfi.sv``          107 / 107              64 / 64
+``cpt_mcs_ecc.sv``          29 / 29                34 / 34
+``cpt_mcs_ecc_dec.sv``      13 / 13                2 / 2
+``cpt_mcs_ecc_enc.sv``      11 / 11                2 / 2
+``cpt_mcs_intake.sv``       105 / 105              50 / 50
+``cpt_mcs_pick.sv``         161 / 161              38 / 38
+``cpt_mcs_queue.sv``        100 / 100              50 / 50
+``cpt_mcs_ref.sv``          121 / 127              70 / 72
+``cpt_mcs_regs.sv``         249 / 249              32 / 32
+``cpt_mcs_resp.sv``         39 / 39                50 / 50
+``cpt_mcs_rf_1r1w.sv``      1 / 1                  4 / 4
+``cpt_mcs_rst_sync.sv``     1 / 1                  2 / 2
+``cpt_mcs_scrub.sv``        29 / 29                20 / 20
+``cpt_mcs_top.sv``          16 / 16                0 / 0
+Scheduler total             1024 / 1030 (99.4%)    502 / 504 (99.6%)
+==========================  =====================  =====================
+
+All 47 cover points were hit. The maintenance unit keeps the only holes
+(``doc/known_issues.rst``): a refresh paid at the credit floor, the PREA job,
+a sequence that finds CKE low outside a PHY-master window, a window refresh
+that is not yet fresh, and the state machine's default arm.
+
+Three holes were closed. The scrubber's walk offer tested ``SCRUB_EN``,
+which is always set there (no retry or CE request is left to have made the
+tick), so the test was removed. The DFI unit test now also resynchronizes
+with ``RD_TIMEOUT`` at 0, and the maintenance unit test pushes into the full
+firmware queue, which the registers never do (``CoverPushWhenFull``).
+
+Three exclusions remain in ``dv/coverage/exclusions``. Lines are those of the
+files as measured, so an edit above them must move them.
+
+=======================  ==========  ====================================================
+File                     Lines       Reason
+=======================  ==========  ====================================================
+``cpt_mcs_resp.sv``      66, 70-72   Bare ``return`` arms of ``dec_status``. Verilator
+                                     counts no block whose only statement is a return,
+                                     while the arm around them counts every burst.
+                                     ``mcs_resp_unit`` checks every status.
+``cpt_mcs_pick.sv``      612         The issue arm of ``since_step``, a bare ``return``
+                                     taken by every command.
+``cpt_mcs_dfi.sv``       571         The collision flag behind ``WrLineSlotFree``, set
+                                     only when that assertion fails.
+=======================  ==========  ====================================================
+
+Of the scheduler lists, ``make coverage`` runs 12 tests (``dv/coverage/skip``
+gives each left-out test its reason). We drew the list with
+``dv/coverage/redundant.py``, which reads the data of a coverage run and drops,
+dearest first, every run whose points the runs that stay still hit, and a
+whole testbench when none of its runs is needed. Its verdict holds for the RTL
+and the seeds of that run, so after an RTL change that leaves a point unhit
+the list must be drawn again. The three model self-tests build no scheduler
+RTL. ``mcs_fig_refresh`` is left out for its cost (stopped unfinished after
+13 CPU-minutes), so whether it adds a point was not measured.
+``mcs_reset_first_cycle`` fails under Verilator only and is listed as a known
+issue. The two known failures would not be merged anyway.
+
+The runner prints the CPU seconds (user and system, with every child) of each
+build and run and their total. Measured on eight shared cores with three jobs
+and one build at a time:
+
+=============================================  ===========  ========
+Scheduler lists under ``make coverage``        CPU minutes  Wall
+=============================================  ===========  ========
+Every test but ``mcs_fig_refresh``, no skips   40.0         29 min (1)
+With the skip list                             15.9         9.9 min
+=============================================  ===========  ========
+
+The first row is 22.8 CPU-minutes of builds and 17.2 of runs, and its wall
+time (1) includes the stopped run of ``mcs_fig_refresh``. The second is 14.2
+CPU-minutes of builds and 1.8 of runs, so the builds now dominate.
+
+Before the first figure, the top-level testbench's C++ was 362 MB, because
+Verilator copied the register-name function into every APB transfer of every
+test. A metacomment keeps one copy, and the build fell to 6 CPU-minutes
+(74 MB). The ECC unit testbench got the same for its reference check (from
+3.5 to 2.2 CPU-minutes). We measured ``-O1`` against ``-O0`` on the top-level
+testbench: its build took 1,835 CPU-seconds instead of 371, while its runs
+were 1.5 to 1.9 times faster, which saved 46 of the 111 CPU-seconds of its
+kept runs, so the builds stay at ``-O0``.
+
 What is not run yet
 -------------------
 
-Line and branch coverage, the SymbiYosys proofs and the layout of the
-scheduler come when it is closed; until then CI runs its lint, synthesis lint,
-tests and mutants only. ``make synth-mcs`` and ``make model`` run outside CI.
+The SymbiYosys proofs and the layout of the scheduler come when it is closed;
+until then CI runs its lint, synthesis lint, tests, mutants and coverage. ``make synth-mcs`` and ``make model`` run outside CI.
