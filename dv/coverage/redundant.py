@@ -33,7 +33,9 @@ def main():
         name = data.parent.name
         log = data.parent / "run.log"
         text = log.read_text(errors="replace")
-        if "coverage run passed" not in text and not re.search(r"^TEST (.* )?PASSED\s*$", text, re.M):
+        # Logs of older runners carry no verdict line, so their PASSED line decides
+        if "coverage run failed" in text or ("coverage run passed" not in text
+                                             and not re.search(r"^TEST (.* )?PASSED\s*$", text, re.M)):
             continue
         points = defaultdict(int)
         try:
