@@ -300,7 +300,10 @@ the list must be drawn again. The three model self-tests build no scheduler
 RTL. ``mcs_fig_refresh`` is left out for its cost (stopped unfinished after
 13 CPU-minutes), so whether it adds a point was not measured.
 ``mcs_reset_first_cycle`` fails under Verilator only and is listed as a known
-issue. The two known failures would not be merged anyway.
+issue. The two known failures would not be merged anyway. On the RTL of the
+figures below, the three ``mcs_rand_map_*`` runs that stay add no point
+either (50 CPU-seconds together). We keep them as a margin against the next
+RTL change.
 
 The runner prints the CPU seconds (user and system, with every child) of each
 build and run and their total. Measured on eight shared cores with three jobs
