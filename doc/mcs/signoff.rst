@@ -85,15 +85,16 @@ Control outputs known from the first reset         on 1,666,343 edges, and     `
 Testbench lines that differ from the RTL's         none in 70 tests (counts,   ``make gls-mcs``, and the RTL
                                                    figures, notes with         run of the same lines
                                                    cycle numbers)
-Wall time, three jobs                              57 s of synthesis, 676 s    ``make gls-mcs``
-                                                   of tests
+Wall time, three jobs                              714 s, of which about       ``make gls-mcs``
+                                                   60 s of synthesis
 =================================================  ==========================  ======================================
 
-The run was made at commit cc1945e. There ``make synth-mcs`` missed setup
-by 34.1 ps and stopped the target (see ``doc/known_issues.rst``), so the tests
-ran on its netlist with ``make -o synth-mcs gls-mcs``. The RTL run for the
-comparison took the same list with ``dv/mcs/tb/tb.f`` and the same seeds. Four
-lines (``mcs_order_chain``, ``mcs_ecc_log``, ``mcs_rand_collide`` and
+The run was made at commit 6cc0ed6, whose netlist has 112,319 cells and met
+setup. At the earlier commit cc1945e, where synthesis missed setup and stopped
+the target, the same 70 tests gave the same results on its netlist with
+``make -o synth-mcs gls-mcs``. The RTL run for the comparison took the same
+list with ``dv/mcs/tb/tb.f`` and the same seeds. Four lines
+(``mcs_order_chain``, ``mcs_ecc_log``, ``mcs_rand_collide`` and
 ``mcs_s1_slot_exhaust``) also passed by hand, with clean X checks, on the
 routed netlist of an earlier RTL, before the refresh unit's change to
 training windows.
