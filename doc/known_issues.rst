@@ -137,8 +137,9 @@ Checks not run:
   of Catalpa-PTS do, and the rule was not tried on it. Glitches on its clears
   are covered only by the structural check of ``make pnr-mcs``.
 * The scheduler's changed-netlist check runs on the synthesized netlist only.
-  It took 1,783 s of its 1,800 s budget on a loaded machine, so on a busier
-  one it can end without an answer, which fails the target.
+  It took 931 s, and 1,783 s of its 1,800 s budget on a heavily loaded
+  machine, so on a busier one it can end without an answer, which fails the
+  target.
 * The scheduler's GDS has not been through the platform's KLayout deck. Its
   final design-rule check counts by the router's rules only.
 * ``make equiv-mcs`` writes its reference from the RTL as it stands, not from
