@@ -117,6 +117,13 @@ Checks not run:
   an RTL change can leave a point that only a skipped test hit, and the list
   must then be drawn again. ``mcs_fig_refresh`` is left out for its cost
   without its points being measured.
+* ``make coverage`` of both blocks takes about 125 CPU-minutes, 110 for
+  Catalpa-PTS's lists and 14.6 for the scheduler's (``doc/verification.rst``),
+  which leaves about 55 of CI's 180 for the rest of ``.ci/run``. Its wall time
+  on eight cores with the scheduler's lists included was not measured. An
+  earlier coverage run finds 178 of Catalpa-PTS's 193 shorter runs adding no
+  point, but they are not in ``dv/coverage/skip``: that run predates the
+  present testbench and lacks the fault campaign and the drift tests.
 * ``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``,
   ``make equiv-diff-mcs`` and ``make model`` run outside CI, so a later RTL
   change is not laid out or proved until someone runs them again

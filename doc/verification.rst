@@ -67,6 +67,17 @@ for the whole of ``.ci/run`` with the scheduler's targets included (and
 ``fault_campaign`` run is the longest (913 s under coverage), and the drift
 tests follow at about 4 minutes each. The figures below are from that run.
 
+The runner prints the CPU time (user and system, with every child) of each
+build and run and the total. Catalpa-PTS's part, before the scheduler's
+lists were added, came to about 110 CPU-minutes: 44.1 of builds (the four
+top-level builds 21.9, measured one by one with two or three compile jobs),
+13.1 for ``fault_campaign``, 15.0 for the three drift tests, and 37.2 for the
+other 193 runs, the last by the simulator's own CPU report in an earlier
+``make coverage`` run of the same lists. The scheduler's lists add 14.6
+CPU-minutes (``doc/mcs/verification.rst``). The builds are compiled at
+``-O0`` because ``-O1`` made the scheduler's top-level build five times
+dearer for runs less than twice as fast.
+
 ===================  ===================  ==================
 Scope                Lines                Branches
 ===================  ===================  ==================
