@@ -25,6 +25,8 @@ VERILATOR_FLAGS = [
     "--output-split", "20000", "--output-split-cfuncs", "20000",
     str(ROOT / "dv" / "coverage" / "coverage.vlt"),
 ]
+# The builds cost more than the runs: -O1 made the scheduler's top-level
+# build five times dearer for runs less than twice as fast
 OPT_DEFAULT = "-O0"
 
 # Census builds: each top alone, stopped at time zero, so that RTL no test
