@@ -172,15 +172,15 @@ nothing.
 
 CI must fit in 180 CPU-minutes on two cores. The times below were measured
 around the commands of ``make mutants`` with ``MUTANT_JOBS=3``, on a machine
-shared with other runs: about 10.6 CPU-minutes in all, of which 9.8 for the
+shared with other runs: about 9.5 CPU-minutes in all, of which 8.8 for the
 scheduler, mostly in its proofs.
 
 =====================================  ===========  ============  ==========
 Part of ``make mutants``               Wall         User          System
 =====================================  ===========  ============  ==========
-Scheduler proofs (5 rows)              653 s        507 s         9 s
-Scheduler rows (34 rows)               52 s         62 s          9 s
-Catalpa-PTS rows (30 rows)             32 s         43 s          5 s
+Scheduler proofs (5 rows)              212 s        474 s         8 s
+Scheduler rows (34 rows)               16 s         42 s          6 s
+Catalpa-PTS rows (30 rows)             13 s         35 s          5 s
 =====================================  ===========  ============  ==========
 
 Integration with Catalpa-PTS
