@@ -27,7 +27,7 @@ MCS_TESTLISTS := dv/mcs/unit/testlist dv/mcs/testlist
 # The scheduler in front of Catalpa-PTS, from the testbench only
 INTEG_TESTLISTS := dv/integ/testlist
 
-.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top coverage formal mutants model synth synth-mcs pnr pnr-mcs equiv equiv-mcs equiv-mcs-synth equiv-mcs-routed equiv-diff equiv-diff-mcs gls clean
+.PHONY: all ucode lint lint-mcs elab elab-mcs test test-mcs unit top regress coverage formal mutants model synth synth-mcs pnr pnr-mcs equiv equiv-mcs equiv-mcs-synth equiv-mcs-routed equiv-diff equiv-diff-mcs gls clean
 
 all: lint test elab
 
@@ -99,6 +99,10 @@ unit: ucode
 
 top: ucode
 	$(PYTHON) dv/run_tests.py dv/tests/testlist
+
+# Soaks and extra seeds outside CI
+regress: ucode
+	$(PYTHON) dv/run_tests.py dv/regress/testlist --out $(BUILD)/regress
 
 # Line and branch coverage and cover points under Verilator, from the same test lists
 COVERAGE_JOBS ?= $(shell nproc)

@@ -46,8 +46,8 @@ Control-flow checking
 ---------------------
 
 * Of 4,070 upsets of the target population that alter control flow in
-  ``fault_campaign``, ``fault_campaign_seed2`` and ``fault_campaign_seed3``,
-  4,055 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
+  ``fault_campaign`` (``make test``), ``fault_campaign_seed2`` and
+  ``fault_campaign_seed3`` (``make regress``), 4,055 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
   target. Nine misses are upsets of the hit bit of a taken redirect, after
   which the replaced ROM code runs on a legal path that no check can see. On
   its own that site reaches 89.2% (74 of 83). In the other six, three PC

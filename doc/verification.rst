@@ -413,12 +413,13 @@ another job before the error, the retry runs that job.
 Results
 ~~~~~~~
 
-Four tests of ``dv/tests/testlist`` run under ``make test`` and ``make top``.
-``fault_clean`` runs 1,000 programs with no upset and passes when none raises
+Two tests of ``dv/tests/testlist`` run under ``make test`` and ``make top``,
+and two more under ``make regress``. ``fault_clean`` runs 1,000 programs with no upset and passes when none raises
 an error and each finishes. It ran 279 ROM jobs and 721 random programs, 403
 of the runs patched, in 1,492,087 cycles, and each patched run fetched from
 the overlay. ``fault_campaign``, ``fault_campaign_seed2`` and
-``fault_campaign_seed3`` run the campaign with seeds 1, 2 and 3. Each draws 36
+``fault_campaign_seed3`` run the campaign with seeds 1, 2 and 3, the last
+two in ``make regress`` (``dv/regress/testlist``). Each draws 36
 images and injects 12 upsets per site into each, where the site has a cycle
 to offer. Its fault-free runs are clean runs too. Each seed passes only when
 at least 95% of its target upsets that alter control flow are detected within
@@ -426,7 +427,7 @@ the bound, every check of recovery, fallback and retry holds, and a patched
 run fell back at least once. The clean runs take 10 to 20 seconds in the
 simulator and each seed one to one and a half minutes.
 
-Measured with ``make test`` (the three campaign tests summed, ROM identifier
+Measured with ``make test`` and ``make regress`` (the three campaign tests summed, ROM identifier
 0xDF69859C, with the block-end tags and the event wait bound in the checker):
 
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
