@@ -162,8 +162,12 @@ Failing tests and missed targets:
 * ``mcs_reset_first_cycle`` fails under Verilator (``make coverage``) with the
   assertion ``ApbAccessAfterSetup`` of ``cpt_mcs_regs`` at 1,979 ns, while it
   passes under the simulator of ``make test``. The test forces the APB pins a
-  quarter period after the clock edges. The cause was not examined, and the
-  test is in ``dv/coverage/skip``.
+  quarter period after the clock edges and releases them a cycle later. The
+  forced signals are driven by the APB model's output ports, and the likely
+  cause is that Verilator keeps a released value until that driver changes,
+  where the standard gives the driver back at the release. This reading of
+  the code was not confirmed by a run, and the test is in
+  ``dv/coverage/skip``.
 * ``mcs_s2_four_misses`` and ``mcs_pick_s2_four``: with four misses to four
   rows of one bank behind a row-hit stream, the last is issued 328 cycles
   after acceptance against the target of AGE_LIMIT + 64 = 320. Activates to

@@ -208,8 +208,8 @@ throughput figure is taken over at least 20,000 requests.
 Figure                                                 Target          Measured (test)
 =====================================================  ==============  ==========================
 Sequential reads, streaming map, refresh on            ≥ 85% of bus    95.1% (``mcs_fig_stream``)
-Sequential writes, streaming map, refresh on           ≥ 80%           97.0% (``mcs_fig_stream``)
-Uniform random reads                                   ≥ 40%           41.2% (``mcs_fig_rand_read``)
+Sequential writes, streaming map, refresh on           ≥ 80%           96.4% (``mcs_fig_stream``)
+Uniform random reads                                   ≥ 40%           41.1% (``mcs_fig_rand_read``)
 Random mix, two reads to a write, one write in four    ≥ 30%           32.1% (``mcs_fig_rand_mix``)
 partial
 Added latency of an idle read, row miss                ≤ 10 cycles     8 (``mcs_fig_idle_latency``)
@@ -217,14 +217,14 @@ Added latency of an idle read, row hit                 ≤ 8 cycles      8 (``mc
 A miss behind a row-hit stream, two misses             ≤ 320 cycles    290 (``mcs_s2_two_misses``)
 A miss behind a row-hit stream, four misses            ≤ 320 cycles    328, missed
                                                                        (``mcs_s2_four_misses``)
-Refresh over 1,006 tREFI: issued − (ticks − change     0, ≤ 8, ≤ 8     0, 4 owed, 8 pulled in
+Refresh over 1,007 tREFI: issued − (ticks − change     0, ≤ 8, ≤ 8     0, 4 owed, 8 pulled in
 of credit), most owed, most pulled in                                  (``mcs_fig_refresh``)
 Single-bit errors corrected, every bit of every beat   all             320 of 320 (``mcs_ecc_single``)
 Double-bit errors detected, every pair of every beat   all             6,240 of 6,240
                                                                        (``mcs_ecc_double``)
 Integration: trained centers under drift               ≤ 2 taps        2 (``integ_drift``)
 Integration: longest update window                     < 200 cycles    190 (``integ_drift``)
-Integration: requests checked, none corrupted          all             226,760 (``integ_drift``)
+Integration: requests checked, none corrupted          all             226,922 (``integ_drift``)
 =====================================================  ==============  ==========================
 
 Coverage
@@ -329,8 +329,9 @@ testbench: its build took 1,835 CPU-seconds instead of 371, while its runs
 were 1.5 to 1.9 times faster, which saved 46 of the 111 CPU-seconds of its
 kept runs, so the builds stay at ``-O0``.
 
-What is not run yet
--------------------
+Outside CI
+----------
 
-The SymbiYosys proofs and the layout of the scheduler come when it is closed;
-until then CI runs its lint, synthesis lint, tests, mutants and coverage. ``make synth-mcs`` and ``make model`` run outside CI.
+``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``, ``make gls-mcs``
+and ``make model`` run outside CI (``doc/mcs/signoff.rst`` gives the commit of
+their last run), and so does ``make regress`` with its soaks and extra seeds.
