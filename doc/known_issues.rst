@@ -22,12 +22,11 @@ Checks not run
   try was stopped after 31 minutes).
 * The gate-level runs are untimed (no SDF). Timing rests on the sign-off
   timing of the routed design.
-* ``make coverage`` takes about 20 minutes of the 29 minutes that
-  ``.ci/run`` took on eight cores with both blocks, most of it in the one
-  fault-campaign seed it runs (913 s under coverage), so a machine with fewer
-  cores will pass the half hour that CI aims at. The other two seeds run in
-  ``make test`` only (``dv/coverage/skip``). The census counts the default build only, so generate branches of the
-  reduced builds count only where a test builds them.
+* ``make coverage`` runs only the tests that add a point to the rest
+  (``dv/coverage/skip``), drawn from one run. An RTL change can leave a point
+  that only a skipped test hit, and the list must then be drawn again. The
+  census counts the default build only, and no test of the builds without
+  the overlay runs under coverage, so their generate branches count nowhere.
 * The random start of ``make test`` runs the RTL in two states, so its
   ``$isunknown`` checks and ``_KNOWN`` assertions cannot fail there. The
   sixteen ``_x`` lines of the test lists run in four states from unknown

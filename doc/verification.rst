@@ -54,29 +54,23 @@ File                      Selector  Reason
 ========================  ========  ===========================================
 
 ``dv/coverage/skip`` names the tests that ``make test`` runs and
-``make coverage`` leaves out, each with its reason: the second and third seeds
-of the fault campaign, whose runs under coverage reached the runner's limit
-(now 1,800 s per run) and reach the same checker code as the first seed.
-
-``COVERAGE_JOBS`` (the machine's core count by default) sets how many
-compiles and runs go at a time. Measured with ``make coverage`` within
-``.ci/run`` on eight cores from a clean clone, with every test of both lists
-but the two skipped: 1,192 seconds of builds and runs, out of 29.0 minutes
-for the whole of ``.ci/run`` with the scheduler's targets included (and
-``make model`` running beside it for its first four minutes). The
-``fault_campaign`` run is the longest (913 s under coverage), and the drift
-tests follow at about 4 minutes each. The figures below are from that run.
+``make coverage`` leaves out, each with its reason. Nearly all add no line,
+branch or cover point to the runs that stay. ``dv/coverage/redundant.py``
+drew them from one full run of both lists: it drops, dearest first, every
+run whose points the other runs still hit, and a whole testbench when none of
+its runs is needed. We kept ``top_train_full`` so that the default build
+stays under coverage. Of Catalpa-PTS's 206 runs, 27 stay, among them
+``fault_clean`` and one drift test, and the builds without the overlay are
+left out whole. The drawing holds for the RTL and seeds of that run, so an
+RTL change that leaves a point unhit needs a new drawing.
 
 The runner prints the CPU time (user and system, with every child) of each
-build and run and the total. Catalpa-PTS's part, before the scheduler's
-lists were added, came to about 110 CPU-minutes: 44.1 of builds (the four
-top-level builds 21.9, measured one by one with two or three compile jobs),
-13.1 for ``fault_campaign``, 15.0 for the three drift tests, and 37.2 for the
-other 193 runs, the last by the simulator's own CPU report in an earlier
-``make coverage`` run of the same lists. The scheduler's lists add 14.6
-CPU-minutes (``doc/mcs/verification.rst``). The builds are compiled at
-``-O0`` because ``-O1`` made the scheduler's top-level build five times
-dearer for runs less than twice as fast.
+build and run and the total. With every run of both lists but the two
+fault-campaign seeds now in ``make regress``, ``make coverage`` took 133.6
+CPU-minutes within ``.ci/run`` on eight cores, and ``fault_campaign`` alone
+15 CPU-minutes. COVERAGE_FIGURES_HERE The builds are compiled at ``-O0``
+because ``-O1`` made the scheduler's top-level build five times dearer for
+runs less than twice as fast.
 
 ===================  ===================  ==================
 Scope                Lines                Branches
