@@ -59,16 +59,20 @@ branch or cover point to the runs that stay. ``dv/coverage/redundant.py``
 drew them from one full run of both lists: it drops, dearest first, every
 run whose points the other runs still hit, and a whole testbench when none of
 its runs is needed. We kept ``top_train_full`` so that the default build
-stays under coverage. Of Catalpa-PTS's 206 runs, 27 stay, among them
+stays under coverage. Of Catalpa-PTS's 197 runs, 18 stay, among them
 ``fault_clean`` and one drift test, and the builds without the overlay are
 left out whole. The drawing holds for the RTL and seeds of that run, so an
 RTL change that leaves a point unhit needs a new drawing.
 
 The runner prints the CPU time (user and system, with every child) of each
-build and run and the total. With every run of both lists but the two
-fault-campaign seeds now in ``make regress``, ``make coverage`` took 133.6
-CPU-minutes within ``.ci/run`` on eight cores, and ``fault_campaign`` alone
-15 CPU-minutes. COVERAGE_FIGURES_HERE The builds are compiled at ``-O0``
+build and run and the total. Before the drawing, with every run of both
+lists but the two fault-campaign seeds of ``make regress``,
+``make coverage`` took 133.6 CPU-minutes within ``.ci/run`` on eight cores,
+15 of them for ``fault_campaign`` alone. With the skip list it took 61.0
+CPU-minutes (47.2 of builds and 13.8 of runs) and 678 s of builds and runs
+within a clean ``.ci/run`` on eight cores, with the same figures: 97.9% of
+lines and 98.5% of branches for Catalpa-PTS, 99.4% and 99.6% for the
+scheduler, and every cover point of both hit. The builds are compiled at ``-O0``
 because ``-O1`` made the scheduler's top-level build five times dearer for
 runs less than twice as fast.
 
