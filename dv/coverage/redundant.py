@@ -9,7 +9,7 @@ from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
 
-from report import ParseError, read_points  # noqa: E402
+from report import ROOT, ParseError, read_points  # noqa: E402
 
 
 def cpu_seconds(log):
@@ -48,6 +48,12 @@ def main():
         build_of[name] = Path(text.split()[1]).parent.name
     if not hits:
         print(f"redundant: no passing runs under {args.out}/run")
+        return 1
+    # Points are keyed to this tree's rtl/ and dv/, so data written from
+    # another clone has none, and every run would look droppable
+    if not any(hits.values()):
+        print(f"redundant: no run under {args.out}/run hits a point of {ROOT}; "
+              "run the copy of this script in the tree that wrote the data")
         return 1
     build_cost = {b: cpu_seconds(Path(args.out) / "obj" / b / "build.log")
                   for b in set(build_of.values())}
