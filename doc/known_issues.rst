@@ -197,14 +197,6 @@ Weaknesses:
   the DRAM itself (a ``T_REFI`` change, ``cke`` low), can leave the DRAM one
   refresh further behind than the credit. The same holds when the PHY's
   ``T_REFI`` is longer than the block's.
-* The PHY-master acknowledge follows the bank unit's quiet flag, which also
-  waits for tRC, tRRD, tFAW, tCCD, tWTR, tRTW, tRCD and tMRD, and which cannot
-  speak for the cycle right after an issue. With a covering timing register
-  of 1, or with one of those other timings running longer than the covering
-  ones, the acknowledge comes one or more cycles after the cycle that the
-  interface gives. It is never early. The maintenance unit's testbench checks
-  the exact cycle at the reset timings, and ``mcs_ack_gap_*`` check the lower
-  bound only.
 * A training request at eight pulled in waits up to ``T_REFI`` cycles for a
   tick, so a PHY grant bound below that gives up the training window.
 * A spurious burst that arrives inside the head tag's window (``due`` to

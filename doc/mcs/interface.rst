@@ -632,11 +632,13 @@ handshakes.
 On a PHY-master request the block raises a hold, lets issued bursts and their
 data finish (every write burst out, every read answered), refreshes while the
 credit is at ``REF_URGENT`` or above, and issues a PREA when a bank is open
-or the bank state is unknown. It raises ``dfi_phymstr_ack_o`` one cycle after
-the first cycle in which a command on ``ROW_PHASE`` of ``dfi_cmd_o`` would
-meet ``T_RP``, ``T_RFC``, ``T_WR``, ``T_RTP``, ``T_MOD``, ``T_ZQCS`` and
-``T_ZQCL`` since the block's last command on ``dfi_cmd_o``, so a PHY command
-on any phase of the acknowledge cycle is legal. These cycles are counted at
+or the bank state is unknown. It raises ``dfi_phymstr_ack_o`` at the earliest
+one cycle after the first cycle in which a command on ``ROW_PHASE`` of
+``dfi_cmd_o`` would meet ``T_RP``, ``T_RFC``, ``T_WR``, ``T_RTP``, ``T_MOD``,
+``T_ZQCS`` and ``T_ZQCL`` since the block's last command on ``dfi_cmd_o``, so
+a PHY command on any phase of the acknowledge cycle is legal. It comes later
+while another bank timing still runs (tRC, tRRD, tFAW, tCCD, tWTR, tRTW, tRCD
+or tMRD) or when one of those seven registers is 1. These cycles are counted at
 the ports, where the commands and the acknowledge are seen. For example, at
 the reset timings a REF on ``dfi_cmd_o`` in cycle ``c`` is followed by the
 acknowledge in cycle ``c + 141`` at the earliest, and a PHY command on phase
