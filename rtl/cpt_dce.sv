@@ -103,6 +103,8 @@ module cpt_dce
   logic                      ref_done;
   dfi_cmd_t  [NumPhases-1:0] eng_cmd;
   logic                      eng_cmd_valid;
+  logic                      ref_done_q;
+  logic      [          7:0] refreshes_q;
 
   // ---------------------------------------------------------------------------
   // Windows and ownership
@@ -296,6 +298,20 @@ module cpt_dce
   // Unit registers
   // ---------------------------------------------------------------------------
 
+  // Refreshes issued, wrapping. The count lags ref_done by a cycle, which keeps
+  // it off the issue decision's path.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_done_q  <= 1'b0;
+      refreshes_q <= '0;
+    end else begin
+      ref_done_q <= ref_done;
+      if (ref_done_q) begin
+        refreshes_q <= refreshes_q + 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ureg_rsp_o <= '0;
@@ -304,10 +320,11 @@ module cpt_dce
       if (ureg_req_i.valid && !ureg_req_i.write && (ureg_req_i.addr.space == SpaceDce)) begin
         ureg_rsp_o.valid <= 1'b1;
         case (ureg_req_i.addr.index)
-          DceIdxOwed:    ureg_rsp_o.rdata <= 32'(owed);
-          DceIdxWinKind: ureg_rsp_o.rdata <= 32'(win_kind);
-          DceIdxHold:    ureg_rsp_o.rdata <= 32'(hold);
-          default:       ureg_rsp_o.rdata <= '0;
+          DceIdxOwed:      ureg_rsp_o.rdata <= 32'(owed);
+          DceIdxWinKind:   ureg_rsp_o.rdata <= 32'(win_kind);
+          DceIdxHold:      ureg_rsp_o.rdata <= 32'(hold);
+          DceIdxRefreshes: ureg_rsp_o.rdata <= 32'(refreshes_q);
+          default:         ureg_rsp_o.rdata <= '0;
         endcase
       end
     end

@@ -474,6 +474,7 @@ package cpt_pkg;
   localparam logic [11:0] DceIdxOwed = 12'h000;
   localparam logic [11:0] DceIdxWinKind = 12'h001;
   localparam logic [11:0] DceIdxHold = 12'h002;
+  localparam logic [11:0] DceIdxRefreshes = 12'h003;
 
   // SpacePat indices: configuration, then results of the last group
   localparam logic [11:0] PatIdxMode = 12'h000;
