@@ -2,40 +2,40 @@
 
 package cpt_ucode_pkg;
 
-  localparam logic [31:0] RomId = 32'hdf69859c;
+  localparam logic [31:0] RomId = 32'h25e1b0b3;
   localparam logic [10:0] ProtLo = 11'h000;
-  localparam logic [10:0] ProtHi = 11'h0af;
+  localparam logic [10:0] ProtHi = 11'h0ba;
   localparam int unsigned LongestBlock = 54;
 
   // ROM symbols
   localparam logic [11:0] RomReset = 12'h000;
   localparam logic [11:0] RomRecovery = 12'h004;
-  localparam logic [11:0] RomRecHalt = 12'h084;
-  localparam logic [11:0] RomInit = 12'h088;
-  localparam logic [11:0] RomIdleReturn = 12'h08e;
-  localparam logic [11:0] RomIdle = 12'h095;
-  localparam logic [11:0] RomIdleCmd = 12'h099;
-  localparam logic [11:0] RomIdleTrack = 12'h09f;
-  localparam logic [11:0] RomDispatchJob = 12'h0b0;
-  localparam logic [11:0] RomJobUnsupported = 12'h0d8;
-  localparam logic [11:0] RomJobTrkCfg = 12'h0e0;
-  localparam logic [11:0] RomWlEnter = 12'h22b;
-  localparam logic [11:0] RomWlCfg = 12'h236;
-  localparam logic [11:0] RomWlWait = 12'h245;
-  localparam logic [11:0] RomWlResults = 12'h251;
-  localparam logic [11:0] RomWlCheck = 12'h258;
-  localparam logic [11:0] RomWlExit = 12'h2a1;
-  localparam logic [11:0] RomRtRg = 12'h2be;
-  localparam logic [11:0] RomRtRe = 12'h368;
-  localparam logic [11:0] RomRtWe = 12'h514;
-  localparam logic [11:0] RomJobWl = 12'h6da;
-  localparam logic [11:0] RomJobRg = 12'h6e1;
-  localparam logic [11:0] RomJobRe = 12'h6e8;
-  localparam logic [11:0] RomJobWe = 12'h6ef;
-  localparam logic [11:0] RomJobFull = 12'h6f6;
-  localparam logic [11:0] RomJobApply = 12'h748;
-  localparam logic [11:0] RomJobTrack = 12'h7a8;
-  localparam logic [11:0] RomTrkEnter = 12'h7bd;
-  localparam logic [11:0] RomTrkExit = 12'h7c2;
+  localparam logic [11:0] RomRecHalt = 12'h08f;
+  localparam logic [11:0] RomInit = 12'h093;
+  localparam logic [11:0] RomIdleReturn = 12'h099;
+  localparam logic [11:0] RomIdle = 12'h0a0;
+  localparam logic [11:0] RomIdleCmd = 12'h0a4;
+  localparam logic [11:0] RomIdleTrack = 12'h0aa;
+  localparam logic [11:0] RomDispatchJob = 12'h0bb;
+  localparam logic [11:0] RomJobUnsupported = 12'h0e3;
+  localparam logic [11:0] RomJobTrkCfg = 12'h0eb;
+  localparam logic [11:0] RomWlEnter = 12'h236;
+  localparam logic [11:0] RomWlCfg = 12'h241;
+  localparam logic [11:0] RomWlWait = 12'h250;
+  localparam logic [11:0] RomWlResults = 12'h25c;
+  localparam logic [11:0] RomWlCheck = 12'h263;
+  localparam logic [11:0] RomWlExit = 12'h2ac;
+  localparam logic [11:0] RomRtRg = 12'h2c9;
+  localparam logic [11:0] RomRtRe = 12'h373;
+  localparam logic [11:0] RomRtWe = 12'h51f;
+  localparam logic [11:0] RomJobWl = 12'h6e5;
+  localparam logic [11:0] RomJobRg = 12'h6ec;
+  localparam logic [11:0] RomJobRe = 12'h6f3;
+  localparam logic [11:0] RomJobWe = 12'h6fa;
+  localparam logic [11:0] RomJobFull = 12'h701;
+  localparam logic [11:0] RomJobApply = 12'h753;
+  localparam logic [11:0] RomJobTrack = 12'h7b3;
+  localparam logic [11:0] RomTrkEnter = 12'h7c8;
+  localparam logic [11:0] RomTrkExit = 12'h7cd;
 
 endpackage

@@ -60,11 +60,16 @@ rec_mr6:
 rec_unhold:
     dcmd unhold
 
-; Wait, within a bound, until the release has taken effect. A retry's
-; request must not meet the old window, and the block must not halt while
-; it still holds the bus.
+; Wait until the release has taken effect. A retry's request must not meet
+; the old window, and the block must not halt while it still holds the bus.
+; Owed refreshes are paid ahead of the release, and more fall due while they
+; are paid, so the poll count starts again whenever the engine's refresh
+; count moves. The bound thus applies after the last refresh.
 rec_release:
     wrel
+
+rec_release_restart:
+    movr r3, dce.refreshes
     loop lc3, RELEASE_POLLS
 
 rec_release_check:
@@ -74,6 +79,11 @@ rec_release_check:
 
 rec_release_wait:
     waitt RELEASE_WAIT
+
+rec_release_refresh:
+    movr r2, dce.refreshes
+    cmp r2, r3
+    br nz, rec_release_restart
 
 rec_release_next:
     blc lc3, rec_release_check
