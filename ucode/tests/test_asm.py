@@ -2,10 +2,12 @@
 
 import os
 import random
+import re
 import sys
 import tempfile
 import unittest
 import zlib
+from pathlib import Path
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
@@ -310,6 +312,16 @@ main2:
         self.assertEqual(strip(body[7]), (0x1E << 26) | ((main_s & 0xFF) << 12)
                          | 0x03)
 
+    def test_dce_indices_match_package(self):
+        # The engine's register indices come from cpt_pkg.sv
+        text = Path(ROOT, "rtl", "cpt_pkg.sv").read_text()
+        found = {re.sub(r"(?<!^)([A-Z])", r"_\1", name).lower(): int(value, 16)
+                 for name, value in re.findall(
+                     r"localparam logic \[11:0\] DceIdx(\w+) = 12'h([0-9a-fA-F]+);",
+                     text)}
+        self.assertIn("refreshes", found)
+        self.assertEqual(found, cpt_asm.UNIT_REGS["dce"])
+
     def test_block_end_tags(self):
         rom = assemble("""
 main:
@@ -497,7 +509,8 @@ class Rom(unittest.TestCase):
                      "job_full", "job_stages", "job_apply", "trk_enter",
                      "sweep_cfg", "pay_owed", "lane_min", "vref_found"):
             self.assertGreater(labels[name].addr, hi, name)
-        for name in ("rec_fatal", "rec_release_check", "rec_mr6", "idle_cmd"):
+        for name in ("rec_fatal", "rec_release_check", "rec_release_refresh",
+                     "rec_mr6", "idle_cmd"):
             self.assertLessEqual(labels[name].addr, hi, name)
 
     def test_call_depth(self):
@@ -550,7 +563,8 @@ class Rom(unittest.TestCase):
         for name in ("job_wl", "job_rg", "job_re", "job_we", "job_full",
                      "job_apply", "job_trk_cfg", "job_track", "trk_exit",
                      "stage_wl", "stage_rg", "stage_re", "stage_we",
-                     "rec_mr6", "rec_release_next", "rec_halt"):
+                     "rec_mr6", "rec_release_restart", "rec_release_next",
+                     "rec_halt"):
             self.assertIn(labels[name].addr, seen, name)
 
     def test_longest_block_under_reset_timeout(self):

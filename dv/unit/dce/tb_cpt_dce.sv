@@ -988,6 +988,7 @@ module tb_cpt_dce;
   // Hold, owed refreshes, event at the limit, payback ahead of later commands
   task automatic test_hold_payback();
     logic [31:0] data;
+    logic [31:0] issued;
     longint refs[$];
     int evt;
     start_test("hold and payback");
@@ -1003,6 +1004,7 @@ module tb_cpt_dce;
     if (data != 3) fail($sformatf("owed %0d, expected 3", data));
     ureg_read(DceIdxHold, data);
     if (data != 1) fail("hold not readable");
+    ureg_read(DceIdxRefreshes, issued);
     send(DceHoldClr, 0, 0, 0);
     send(DceMrs, 2, 0, 'h10);
     send(DceGrpRd, 0, 4, 2);
@@ -1014,6 +1016,10 @@ module tb_cpt_dce;
     end
     ureg_read(DceIdxOwed, data);
     if (data != 0) fail("owed after payback");
+    ureg_read(DceIdxRefreshes, data);
+    if (data != 32'(8'(issued + 32'd3))) begin
+      fail($sformatf("refresh count went from %0d to %0d over 3 refreshes", issued, data));
+    end
     release_window();
   endtask
 
@@ -1176,9 +1182,12 @@ module tb_cpt_dce;
   task automatic release_long_rfc(int unsigned refi, int unsigned rfc, int unsigned owed);
     longint refs[$];
     int errs;
+    logic [31:0] issued;
+    logic [31:0] data;
     start_test($sformatf("release behind %0d owed refreshes at tREFI %0d and tRFC %0d", owed, refi,
                          rfc));
     errs = n_ref_err;
+    ureg_read(DceIdxRefreshes, issued);
     @(negedge clk);
     cfg.t_refi = 16'(refi);
     cfg.t_rfc = 10'(rfc);
@@ -1195,6 +1204,11 @@ module tb_cpt_dce;
     end
     if (refs.size() != 0 && req_fall_cyc - refs[$] < rfc) fail("released inside tRFC");
     if (n_ref_err != errs) fail("refresh error during the payback");
+    ureg_read(DceIdxRefreshes, data);
+    if (data != 32'(8'(issued + 32'(refs.size())))) begin
+      fail($sformatf("refresh count went from %0d to %0d over %0d refreshes", issued, data,
+                     refs.size()));
+    end
     $display("[%0d] %0d refreshes, released %0d cycles after the last", cyc, refs.size(),
              req_fall_cyc - refs[$]);
     @(negedge clk);
