@@ -301,6 +301,12 @@ Note that it would not notice a release that refreshes hold off forever,
 which can happen only above the limit. The ``dce_rel`` harness checks
 progress across refreshes at small timings.
 
+The engine also counts the refreshes it issues, in eight bits that wrap, and
+returns the count at ``DceIdxRefreshes``. The recovery routine starts its
+release wait again whenever the count moves, so its bound, like the
+assertion's, runs from the last refresh. The counter takes a registered copy
+of ``ref_done``, which keeps it off the issue decision's path.
+
 ``win_req`` is a one-cycle pulse from ``WREQ``. ``win_done`` pulses once when the
 window is granted (``granted`` high) or when the grant bound expires
 (``granted`` low), at the earliest in the cycle after ``win_req``. The

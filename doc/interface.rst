@@ -191,8 +191,11 @@ undefined value.
 in which no refresh is owed and tRFC has run out, and the refreshes that fall
 due while owed ones are paid back are paid as well. At the limit the release
 has a single cycle to go out, and above it the window may never end. The closer
-``T_RFC`` is to the limit, the longer the payback. Every DDR4 device lies far
-inside the limit (at the reset values ``T_RFC`` is 140 and ``T_REFI`` 3,120).
+``T_RFC`` is to the limit, the longer the payback. With n refreshes owed it
+takes about n × ``T_REFI`` / (``T_REFI`` − ``T_RFC``) refreshes, ``T_RFC``
+cycles apart, which near the limit is many times ``T_REFI``. Every DDR4 device
+lies far inside the limit (at the reset values ``T_RFC`` is 140 and ``T_REFI``
+3,120).
 
 Interrupts
 ~~~~~~~~~~

@@ -104,10 +104,10 @@ Unit registers are named by space and register: ``edge.start_tap``,
 ``pat.mpr_pattern``, ``pat.threshold``, ``pat.seed[1]``, ``regs.param3``,
 ``regs.cmd``, ``regs.retry_limit``, ``regs.err_limit``, ``regs.track_cfg``,
 ``cfc.consecutive``, ``cfc.last_class``, ``cfc.count[4]``, ``dce.owed``,
-``dce.win_kind``, ``seq.events``, ``seq.loop[1]``. An array index may also be
-written as a suffix (``regs.param3``). PHY settings take a selection:
-``phy.wr_dqs[lane 2]``, ``phy.rd_dq[bit 17]``, ``phy.rd_dq[lane 1]`` or
-``phy.wr_dqs[all]``.
+``dce.win_kind``, ``dce.refreshes``, ``seq.events``, ``seq.loop[1]``. An
+array index may also be written as a suffix (``regs.param3``). PHY settings
+take a selection: ``phy.wr_dqs[lane 2]``, ``phy.rd_dq[bit 17]``,
+``phy.rd_dq[lane 1]`` or ``phy.wr_dqs[all]``.
 
 Blocks
 ------
@@ -499,14 +499,27 @@ writes MR1 and MR3 back from the parameters and clears the refresh hold. MR6
 is written back from ``PARAM6`` only when the record names command 4 or 5,
 the jobs that enter VrefDQ training mode, because at other times the DRAM
 may hold a trained value that ``PARAM6`` lacks. The routine releases any
-window it owns and waits, polling every 64 cycles for at most 64 polls,
-until the window has ended. Then, in this order: at ``ERR_LIMIT``
-consecutive errors it writes FAILED with reason 6 and halts; after an abort
-it ends the job as failed with reason 5; after an error in a tracking pass
+window it owns and polls ``dce.win_kind`` every 64 cycles until the window
+has ended. Then, in this order: at ``ERR_LIMIT`` consecutive errors it
+writes FAILED with reason 6 and halts; after an abort it ends the job as
+failed with reason 5; after an error in a tracking pass
 it returns to the idle loop; with no record at all it reports job 0 as
 failed with reason 4; while the count is at most ``RETRY_LIMIT`` it restarts
 the job of the record, and full training resumes at its recorded stage;
 otherwise it ends the job as failed with reason 4.
+
+The release waits until every owed refresh is paid, and refreshes keep
+falling due while they are paid, so with ``T_RFC`` close to ``T_REFI`` the
+wait can run to many refresh intervals. The routine therefore also reads
+``dce.refreshes`` at every poll and starts its count of 128 polls again
+whenever the value has moved. It gives up only 8,128 cycles after the last
+refresh, while the release needs at most 4,108 cycles after a refresh
+(``ReleaseProgress`` in ``cpt_dce.sv``, computed at the largest value of
+every timing register, ``SETTLE`` and ``CAPTURE_TIMEOUT``). The
+mode-register writes queued ahead of the release add less than 800 cycles.
+A window can still be held when the routine gives up only after a fault or
+with ``T_RFC`` above its limit, and the routine then goes on as if the
+window had ended.
 
 A tracking pass marks the record with job 0 and step 5 while it runs, so it
 is told apart from an empty record. The empty record covers an error that
@@ -521,8 +534,8 @@ on toward ``ERR_LIMIT``.
 Budgets
 -------
 
-The ROM holds 1,997 of 2,048 words in 294 blocks, and its ``RomId`` is
-0xDF69859C. The longest block is ``wl_apply0`` at 54 cycles (body and
+The ROM holds 2,008 of 2,048 words in 296 blocks, and its ``RomId`` is
+0x25E1B0B3. The longest block is ``wl_apply0`` at 54 cycles (body and
 header), so ``CFC_TIMEOUT`` must be at least 56, which its reset value
 meets. No block has more than 3 write-buffer writes. ``make ucode`` prints
 the word count, the identifier, the longest block and the protected range.
@@ -561,3 +574,6 @@ interface document does not fix yet:
 * ``dce.win_kind`` reads no window (3) once a release has taken effect. The
   recovery routine polls it so that a retry's request never meets the window
   being released, and so that it never halts while the release is queued.
+* ``dce.refreshes`` reads the number of refreshes the engine has issued in
+  [7:0], wrapping at 256 and zero after reset. The recovery routine polls far
+  more often than every 256 refreshes, so a change is never lost to the wrap.
