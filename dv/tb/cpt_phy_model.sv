@@ -374,6 +374,11 @@ module cpt_phy_model
     chosen_dropped = 1'b0;
   endfunction
 
+  // Withdraw a choice whose command has not come yet
+  function automatic void cancel_capture();
+    if (chosen_issue < 0) chosen_countdown = -1;
+  endfunction
+
   function automatic void queue_capture(capture_t cap);
     if (chosen_countdown >= 0 && (!chosen_mpr_only || cap.kind == KindMpr)) begin
       if (chosen_countdown == 0) begin
