@@ -344,6 +344,7 @@ module tb
   `include "test_cmd_record.svh"
   `include "test_capture_timeout.svh"
   `include "test_release_long_rfc.svh"
+  `include "test_rec_release.svh"
 
   // The resets start released and fall in the update region of time zero, so
   // that every flop sees an assertion edge whatever value it starts from
@@ -453,6 +454,7 @@ module tb
   `CPT_TB_TEST("track_tick_error", test_track_tick_error())
   `CPT_TB_TEST("capture_timeout", test_capture_timeout())
   `CPT_TB_TEST("release_long_rfc", test_release_long_rfc())
+  `CPT_TB_TEST("rec_release", test_rec_release())
 
 `undef CPT_TB_TEST
 
