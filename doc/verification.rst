@@ -778,7 +778,32 @@ Test                        Stimulus and check
                             1, below every PHY latency, the first read must raise its error in
                             the cycle that a dropped capture would, and with ``RETRY_LIMIT`` = 1
                             the job fails with reason 4 after at least two capture errors.
+``rec_release``             A capture lost in a sweep while refreshes are owed, at 8 bursts per
+                            point. Four are owed in the read eye at ``T_REFI`` 800 and ``T_RFC``
+                            600 (leveling and gate trained first at the reset timing), and
+                            eight in the read gate at the limit, ``T_REFI`` 200 and ``T_RFC``
+                            198. ``STATUS`` is read back to back from the command on. With
+                            ``ERR_LIMIT`` = 1 every read that shows HALTED must show WIN_HELD
+                            0 with the request low, FATAL (enabled alone) must reach ``irq_o``
+                            only after the request has fallen, and the job fails with reason
+                            6. With ``RETRY_LIMIT`` = 1 and ``ERR_LIMIT`` = 2 the retry's
+                            request must rise after the old request has fallen, and the job
+                            ends done with correct results. Each case counts one CAPTURE
+                            error and at least the owed refreshes between the error and the
+                            window end, and the DRAM modes must be restored.
 ==========================  ===================================================================
+
+The PHY ports do not show how many refreshes are owed, so ``rec_release``
+counts them itself. It takes one refresh as due at the grant and one every
+``T_REFI`` after it, less the block's REF commands in the window, and counts a
+tick only four cycles after its estimated cycle. The PHY model then drops the
+capture of the next MPR read, and we withdraw that choice if the debt is paid
+before the read comes, which happens when the sweep ends first. The estimate
+must read 0 where the window ends, since the release needs nothing owed, and
+the test fails otherwise. To get eight owed we raise ``REF_OWED_LIMIT`` to 15,
+so that the sweep does not pause at the refresh-owed event, and write 6 back
+once the error is seen, so that the retry pauses before the ninth tick. At the
+limit the payback of eight takes about 8 × 198 × 200 / 2 = 158,400 cycles.
 
 An APB read may take ``IRQ_STATUS`` in either cycle of its transfer, so in
 ``capture_timeout`` the reads are only required to agree with ``irq_o``
@@ -868,7 +893,8 @@ Test                          Not run in                   Reason
 ``reset_in_track``            ``_nopatch``, ``_noecc``,    The ``reset_each`` lines of every build reset
                               ``_bare``                    the block inside a tracking window.
 ``capture_timeout``,          ``_nopatch``, ``_noecc``,    The capture time-out and the refresh payback
-``release_long_rfc``          ``_bare``                    of a release do not depend on the build.
+``release_long_rfc``,         ``_bare``                    of a release do not depend on the build.
+``rec_release``
 ============================  ===========================  ==================================================
 
 In the builds without the ECC lane, the reference model checks after every
