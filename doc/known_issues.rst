@@ -88,24 +88,27 @@ Top-level tests
 Design
 ------
 
-* The ROM holds 1,997 of its 2,048 words (``make ucode``), so a larger ROM
+* The ROM holds 2,008 of its 2,048 words (``make ucode``), so a larger ROM
   routine must come from the patch overlay.
 * The unit test never sends a descriptor in the cycle the descriptor queue
   times out, so the head copy of the queue is not exercised for that case.
   ``HeadCopy_A`` checks the copy against the entry array in every other case.
-* With ``T_RFC`` close to its limit of ``T_REFI`` − 2, the payback of owed
-  refreshes can outlast the recovery routine's wait for the release (64 polls
-  of 64 cycles). The sequencer then halts at ``ERR_LIMIT`` while it still
-  holds the window, and the command engine goes on refreshing until firmware
-  reinitializes, as after a fault in that exit. This was seen in a probe at
-  ``T_REFI`` 800 and ``T_RFC`` 600 with ``ERR_LIMIT`` 1, about 5,050 cycles
-  before the request fell, and no test of the suite covers it. At DDR4
-  timings the payback of eight refreshes takes about 1,200 cycles (``T_RFC``
-  140, ``T_REFI`` 3,120) and about 2,050 at a 16 Gb device's ``T_RFC`` of 220
-  with ``T_REFI`` 1,560, inside the routine's 4,096.
-* ``ReleaseProgress`` starts its count again at every refresh, so it would
-  not catch a release that refreshes hold off for ever. That happens only
-  above the ``T_RFC`` limit.
+* ``ReleaseProgress`` starts its count again at every refresh, and so does
+  the recovery routine's wait for the release. Above the ``T_RFC`` limit, or
+  after a fault that keeps the live settings apart from the committed ones,
+  refreshes can hold the release off for ever. The assertion then does not
+  fire, and the routine polls until firmware resets the block instead of
+  halting.
+* The block takes each capture for the oldest command still waiting and
+  knows no lower bound of the capture latency, as the interface says. A
+  capture beyond the PHY's one per command is therefore taken for the head,
+  and every later capture of the train is taken for the command ahead of its
+  own. The surplus is found only when a capture meets an empty queue, which
+  is a capture error but can come after the sweep has written its results.
+  With a capture added in the cycle after the first read of a gate sweep
+  point, the pattern and edge unit testbench found tap 21 where the truth was
+  20 (a probe, not a test of the suite). Whether a tracking pass can commit
+  such a move before the error is raised was not checked.
 
 Scheduler
 ---------
