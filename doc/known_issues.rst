@@ -46,12 +46,13 @@ Control-flow checking
 
 * Of 4,070 upsets of the target population that alter control flow in
   ``fault_campaign`` (``make test``), ``fault_campaign_seed2`` and
-  ``fault_campaign_seed3`` (``make regress``), 4,055 (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95%
-  target. Nine misses are upsets of the hit bit of a taken redirect, after
+  ``fault_campaign_seed3`` (``make regress``) on the ROM 0x25E1B0B3, 4,055
+  (99.6%) are detected within ``CFC_TIMEOUT``, which meets the 95% target.
+  Nine of the 15 escapes are upsets of the hit bit of a taken redirect, after
   which the replaced ROM code runs on a legal path that no check can see. On
   its own that site reaches 89.2% (74 of 83). In the other six, three PC
   upsets and three false CAM hits land on the entry of a block of the same
-  entry class, and one of them is caught 2,637 cycles late.
+  entry class, and one of the false hits is caught 2,637 cycles late.
 * Upsets of the loop counters (98 that altered control flow), the registers
   (47) and the WAITT timer (55) are never detected. A wrong count or branch
   operand leads along edges that pass every check, and a stretched WAITT is a

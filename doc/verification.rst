@@ -429,37 +429,56 @@ the bound, every check of recovery, fallback and retry holds, and a patched
 run fell back at least once. The clean runs take 10 to 20 seconds in the
 simulator and each seed one to one and a half minutes.
 
-Measured with ``make test`` and ``make regress`` (the three campaign tests summed, ROM identifier
-0xDF69859C, with the block-end tags and the event wait bound in the checker):
+Measured with ``make test`` and ``make regress`` (the three campaign tests
+summed, ROM identifier 0x25E1B0B3, with the block-end tags and the event wait
+bound in the checker):
 
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
 Site                Injected  Held   Altered  In bound  Late  Missed  Rate    Worst in
                                                                               bound
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
-PC                  1,296     401    1,142    1,139     0     3       99.7%   53
+PC                  1,296     401    1,142    1,139     0     3       99.7%   49
 Call stack          1,224     405    1,224    1,224     0     0       100%    2
 ROM word            1,296     427    682      682       0     0       100%    1
 PC in overlay       432       123    344      344       0     0       100%    14
 Overlay word        432       106    229      229       0     0       100%    1
 CAM redirect        432       0      83       74        0     9       89.2%   2
 CAM no hit          432       0      366      363       1     2       99.2%   2
-Target population   5,544     1,462  4,070    4,055     1     14      99.6%   53
+Target population   5,544     1,462  4,070    4,055     1     14      99.6%   49
 ==================  ========  =====  =======  ========  ====  ======  ======  ===========
 
 "Held" counts upsets injected in a cycle in which the sequencer was waiting or
-stalled. Latencies are in cycles. Seeds 1, 2 and 3 gave 99.6%, 99.7% and
-99.6%. The escapes are nine dropped redirects (a flipped hit bit of a taken
-redirect, after which the replaced ROM block runs on a legal path), and five
+stalled. Latencies are in cycles. The seeds on their own gave these figures
+for the target population:
+
+====  ===========================  =======  ========  ====  ======  =====
+Seed  Test                         Altered  In bound  Late  Missed  Rate
+====  ===========================  =======  ========  ====  ======  =====
+1     ``fault_campaign``           1,357    1,352     0     5       99.6%
+2     ``fault_campaign_seed2``     1,349    1,345     0     4       99.7%
+3     ``fault_campaign_seed3``     1,364    1,358     1     5       99.6%
+====  ===========================  =======  ========  ====  ======  =====
+
+The escapes are nine dropped redirects (a flipped hit bit of a taken
+redirect, after which the replaced ROM block runs on a legal path) and six
 landings on the entry of a block that passes its check (three PC upsets and
-two false CAM hits), one of which was caught 2,637 cycles late. The class
-counts that follow were taken on the ROM 0xF38C18D3 and were not counted
-again. The classes raised were, for the PC, ENTER_EXIT 580, ILLEGAL 261,
-BLOCK_LEN 229 and SIGNATURE 66; for the call stack, ENTER_EXIT 785, ILLEGAL
-261 and SIGNATURE 178; for the PC in the overlay, ILLEGAL 148, ENTER_EXIT 131,
-BLOCK_LEN 46 and SIGNATURE 17; for a taken redirect, BLOCK_LEN 53,
-ENTER_EXIT 43, ILLEGAL 23 and SIGNATURE 8; for a false hit, ENTER_EXIT 331
-and SIGNATURE 37; and PARITY for every fetched word. Of the errors at a taken
-redirect, 53 came without any change of the handed words. A flipped block
+three false CAM hits, one of which was caught late). The detections raised
+these classes, the late one included:
+
+==================  ==========  =======  =========  =========  ======  =======
+Site                ENTER_EXIT  ILLEGAL  BLOCK_LEN  SIGNATURE  PARITY  TIMEOUT
+==================  ==========  =======  =========  =========  ======  =======
+PC                  585         261      215        78         0       0
+Call stack          744         262      0          218        0       0
+ROM word            0           0        0          0          682     0
+PC in overlay       139         148      42         15         0       0
+Overlay word        0           0        0          0          229     0
+CAM redirect        43          23       53         8          0       0
+CAM no hit          322         0        0          41         0       1
+==================  ==========  =======  =========  =========  ======  =======
+
+The CAM redirect row holds 127 errors for 74 detections, because 53 errors at
+a taken redirect came without any change of the handed words. A flipped block
 offset or source signature of a mid-block redirect does this, because the
 checker compares both at the redirect.
 
@@ -469,10 +488,10 @@ their job, which finished there with the clean run's status. The other 106
 kept the patch, because the error came before the first overlay fetch or
 after the job's end, and 59 of them finished a retry. In 69 runs no job code
 was committed at the error. In 51 of these the recovery routine answered the
-command as failed job 0 (R17 of the design review), and in the others the
-run's status was that of the clean run. No command was left without a status
-and no run committed a record of another job. The bench fails a run of a ROM
-job that leaves a taken command with no status.
+command as failed job 0 (R17 of the design review). No command was left
+without a status and no run committed a record of another job. The bench
+fails a run of a ROM job that leaves a taken command with no status. The 108
+fault-free runs (36 per seed) raised no error and each finished.
 
 The escapes were measured once with the checker and assembler before the
 block-end tags and the event wait bound, and once with them, with the same
@@ -504,15 +523,19 @@ draw had 7 escapes, all of them dropped redirects. In both draws the tag
 compare catches every landing on a block end of another block at decode, and
 the event wait bound raised no error, because the tag compare comes first.
 
-Two classes remain. A PC upset (four) or a false hit (two) that lands on the
+Two classes remain, and in the present runs (ROM 0x25E1B0B3) they make up
+every escape. A PC upset (three) or a false hit (three) that lands on the
 entry of a block of the same entry class passes the signature check, as the
 microcode document says of jumps within one class, and the run goes on along
-legal edges. One of the false hits, in a leveling job, sent the CALL of the
-window-opening routine to overlay offset 0. That is the replacement of the
-leveling routine's entry, which is a subroutine entry too. An upset of the hit bit of a taken redirect (nine) fetches the
-replaced ROM block, or the rest of the entered ROM block, which is a legal
-path with the same signatures, so no check can see it. The job then finishes
-with the ROM's code.
+legal edges. The three PC upsets flipped bit 3 in random programs. The false
+hits all came in patched full-training jobs. In the two that were missed, the
+fetch of the entry of ``pay_owed`` (0x13E) went to overlay offset 0 instead.
+That is the replacement of the leveling routine's entry, which is a
+subroutine entry too. The third raised a TIMEOUT error 2,637 cycles after
+the divergence, 270 of them outside waits and stalls. An upset of the
+hit bit of a taken redirect (nine) fetches the replaced ROM block, or the rest
+of the entered ROM block, which is a legal path with the same signatures, so
+no check can see it. The job then finishes with the ROM's code.
 
 The second table shows the sites outside the target population, measured in
 the same runs.
@@ -530,11 +553,10 @@ A flipped loop count or register sends the program down a path that it could
 take with other data, through edges that pass every check, so signatures
 cannot see it. A flipped bit of the WAITT timer stretches the wait to as much
 as 2\ :sup:`24` cycles. The wait is legal, the timeout holds while waiting,
-and the event wait bound does not apply to WAITT. In the run on the ROM
-0xF38C18D3, 191 of the other upsets of the signature register were
-overwritten before use and 11 were never checked before the end, and with the
-tags 287 of its detections were BLOCK_LEN at the next tagged block end and the
-rest SIGNATURE.
+and the event wait bound does not apply to WAITT. Of the 192 upsets of the
+signature register that had no effect, 186 were overwritten before use and 6
+were never checked before the end. Of its 1,104 detections, 248 were
+BLOCK_LEN at the next tagged block end and 856 SIGNATURE.
 
 Limits of the campaign
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -544,11 +566,12 @@ real units, so a wait that the real engine would end with an error can hang
 in the bench. The patch manager is modeled, not instantiated, so its own
 state sees no upsets, and the CAM's entry flops see none either (only its
 result). The idle-wait range of the checker is the ROM's in every run, which
-the random programs do not test, since they have no idle waits. Three seeds
-run in ``make test``, and the figures depend on the programs drawn. The
-testbench also builds under Verilator with ``--binary --timing --assert``,
-with a warning for each forced register that it is driven from two
-processes, and a short campaign of six images passes there.
+the random programs do not test, since they have no idle waits. One seed
+runs in ``make test`` and two more in ``make regress``, and the figures depend
+on the programs drawn. The testbench also builds under Verilator with
+``--binary --timing --assert``, with a warning for each forced register that
+it is driven from two processes, and a short campaign of six images passes
+there.
 
 Training and drift targets
 --------------------------
