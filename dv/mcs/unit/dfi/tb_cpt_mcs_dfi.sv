@@ -200,10 +200,13 @@ module tb_cpt_mcs_dfi;
   bit                        head_hole     [int];
   bit                        tail_hole     [int];
 
-  // Per-read faults and placement
+  // Per-read faults and placement. An extra burst is a spurious one sent
+  // relative to a read's due cycle.
   int                        drop          [int];
   int                        delay         [int];
   int                        phase_of      [int];
+  int                        extra_at      [int];
+  int                        extra_phase   [int];
   int                        default_phase;
 
   // A burst may leave one phase slot out (hole), to make a malformed burst
@@ -263,6 +266,17 @@ module tb_cpt_mcs_dfi;
   int                       error_cycle_picks = 0;
   int                       suppressed;
 
+  // The answer of the last paired read, held until its window has closed
+  bit                       m_held;
+  int                       m_held_close;
+  int                       m_held_at;
+
+  // What the port answered, by read, and each read's due cycle
+  int                       answer_at             [int];
+  bit                       answer_timeout        [int];
+  bit                       answer_data_ok        [int];
+  int                       due_of                [int];
+
   // Expectations of the command and write paths, per cycle
   dfi_cmd_t [NumPhases-1:0] exp_cmd               [int];
   int                       exp_rden              [int];
@@ -301,17 +315,56 @@ module tb_cpt_mcs_dfi;
     m_exp[t]  = e;
   endtask
 
-  // One cycle of the rules: pairing within [due, due + RD_SLACK], spurious
+  // The held answer leaves in the next cycle as a time-out
+  task automatic cut_held(int t);
+    mexp_t e;
+    if (!m_held || !m_exp.exists(m_held_at)) begin
+      fail("model: no held answer to cut short");
+      return;
+    end
+    e         = m_exp[m_held_at];
+    e.timeout = 1'b1;
+    m_exp.delete(m_held_at);
+    if (m_exp.exists(t + 1)) fail($sformatf("model: two bursts due in cycle %0d", t + 1));
+    m_exp[t+1] = e;
+    m_held     = 1'b0;
+  endtask
+
+  // The held answer leaves with data in the next cycle. Windows never
+  // overlap, so with no second start the burst must be the read's own.
+  task automatic release_held(int t);
+    if (m_held && t + 1 == m_held_at) begin
+      if (m_exp[m_held_at].data_n != m_exp[m_held_at].n) begin
+        fail($sformatf("read %0d answered with burst %0d", m_exp[m_held_at].n,
+                       m_exp[m_held_at].data_n));
+      end
+      m_held = 1'b0;
+    end
+  endtask
+
+  // One cycle of the rules: pairing within [due, due + RD_SLACK], the answer
+  // held until the window closes or a second start times it out, spurious
   // and lost bursts, then the answers and the discard of a resynchronization
   task automatic model_cycle(int t);
     bit resync_next;
     bit error;
+    bit extra;
     resync_next = m_resync;
     error       = 1'b0;
+    extra       = 1'b0;
+
+    // The burst paired last cycle is cut short, or a second burst starts in
+    // the held read's window: either way the read times out
     if (!m_resync && tail_hole.exists(t)) begin
-      // The burst paired last cycle is answered with a time-out instead
-      if (!m_exp.exists(t + 1)) fail("model: no burst to cut short");
-      else m_exp[t+1].timeout = 1'b1;
+      cut_held(t);
+    end else if (!m_resync && start_n.exists(t) && m_held && t <= m_held_close) begin
+      cut_held(t);
+      extra = 1'b1;
+    end
+
+    release_held(t);
+
+    if (!m_resync && tail_hole.exists(t)) begin
       model_error(t, 1'b0);
       resync_next = 1'b1;
     end else if (!m_resync) begin
@@ -323,13 +376,19 @@ module tb_cpt_mcs_dfi;
           model_error(t, 1'b0);
           error = 1'b1;
         end else if (t <= m_tags[0].due + int'(cfg.rd_slack)) begin
-          // Windows never overlap, so a burst in the head's window is its own
-          if (start_n[t] != m_tags[0].n) begin
-            fail($sformatf("burst of read %0d meets the tag of read %0d", start_n[t], m_tags[0].n));
-          end
-          expect_burst(t + ((start_phase[t] == 0) ? 1 : 2), m_tags[0], 1'b0, start_n[t]);
+          int close;
+          int answer;
+          if (m_held) fail("model: a pair while an answer is held");
+          close        = m_tags[0].due + int'(cfg.rd_slack);
+          answer       = (start_phase[t] == 0) ? t : t + 1;
+          answer       = ((answer > close) ? answer : close) + 1;
+          expect_burst(answer, m_tags[0], 1'b0, start_n[t]);
+          m_held       = 1'b1;
+          m_held_close = close;
+          m_held_at    = answer;
           m_tags.pop_front();
           m_paired++;
+          release_held(t);
         end else begin
           model_error(t, 1'b1);
           error = 1'b1;
@@ -338,6 +397,7 @@ module tb_cpt_mcs_dfi;
         model_error(t, 1'b1);
         error = 1'b1;
       end
+      if (extra && !error) fail("model: a second start in a window made no error");
       if (error) resync_next = 1'b1;
     end else begin
       if (m_tags.size() != 0) begin
@@ -381,11 +441,13 @@ module tb_cpt_mcs_dfi;
         tag.due  = t + int'(cfg.rd_latency);
         tag.kind = kind_of[n];
         m_tags.push_back(tag);
+        due_of[n] = tag.due;
         exp_rden[t+int'(cfg.rden_delay)] = 1;
         if (!drop.exists(n)) begin
           send_burst(n, tag.due + (delay.exists(n) ? delay[n] : 0), phase_of.exists(n
                      ) ? phase_of[n] : default_phase);
         end
+        if (extra_at.exists(n)) send_burst(-n, tag.due + extra_at[n], extra_phase[n]);
       end
     end
 
@@ -419,6 +481,14 @@ module tb_cpt_mcs_dfi;
       fail("write enable out of time");
     end
 
+    if (rd_burst.valid === 1'b1) begin
+      int n;
+      n                 = int'(rd_burst.tag.addr);
+      answer_at[n]      = t;
+      answer_timeout[n] = rd_burst.timeout;
+      answer_data_ok[n] = rd_burst.beats === read_beats(n);
+    end
+
     if (m_exp.exists(t)) begin
       mexp_t e;
       e = m_exp[t];
@@ -445,7 +515,9 @@ module tb_cpt_mcs_dfi;
     end
     if (inflight_full) full_seen++;
     if (rd_stop) stop_cycles++;
-    if ((m_tags.size() != 0 || m_resync) && idle !== 1'b0) fail("idle with reads in flight");
+    if ((m_tags.size() != 0 || m_resync || m_held) && idle !== 1'b0) begin
+      fail("idle with reads in flight");
+    end
   endtask
 
   task automatic drive(int t, wish_t wish);
@@ -636,7 +708,14 @@ module tb_cpt_mcs_dfi;
     drop.delete();
     delay.delete();
     phase_of.delete();
+    extra_at.delete();
+    extra_phase.delete();
+    answer_at.delete();
+    answer_timeout.delete();
+    answer_data_ok.delete();
+    due_of.delete();
     default_phase    = 0;
+    m_held           = 1'b0;
     m_resync         = 1'b0;
     m_err_cycle      = 0;
     m_lost_count     = 0;
@@ -864,6 +943,119 @@ module tb_cpt_mcs_dfi;
     finish_scenario(1, 0);
   endtask
 
+  // What the port answered for read n, against the cycle and kind wanted
+  task automatic expect_answer(int n, int at, bit timeout);
+    if (!answer_at.exists(n)) begin
+      fail($sformatf("read %0d never answered", n));
+      return;
+    end
+    if (answer_at[n] != at) begin
+      fail($sformatf("read %0d answered in cycle %0d, wanted %0d", n, answer_at[n], at));
+    end
+    if (answer_timeout[n] != timeout) begin
+      fail($sformatf("read %0d answered with timeout %0b, wanted %0b", n, answer_timeout[n],
+                     timeout));
+    end
+    if (!timeout && !answer_data_ok[n]) fail($sformatf("read %0d answered without its data", n));
+  endtask
+
+  // Two bursts start in one read's window, its own and a spurious one, in
+  // either order. The read is answered with a time-out in the cycle after the
+  // second start, RD_SPURIOUS is raised and the reads behind it time out too.
+  task automatic two_in_window(int slack, int own_at, int own_phase, int extra, int extra_ph);
+    cfg_t c;
+    int   victim;
+    int   second;
+    c            = default_cfg();
+    c.rd_slack   = 3'(slack);
+    c.rd_timeout = 8'(16 + slack + 4);
+    start($sformatf("two_in_window_slack%0d_own%0d.%0d_extra%0d.%0d", slack, own_at, own_phase,
+                    extra, extra_ph), c);
+    default_phase       = 0;
+    victim              = next_n + 3;
+    delay[victim]       = own_at;
+    phase_of[victim]    = own_phase;
+    extra_at[victim]    = extra;
+    extra_phase[victim] = extra_ph;
+    reads_spaced(8, slack + 3);
+    settle();
+    reads(10, 0);
+    finish_scenario(0, 1);
+    second = (own_at > extra) ? own_at : extra;
+    expect_answer(victim - 1, due_of[victim-1] + slack + 1, 1'b0);
+    expect_answer(victim, due_of[victim] + second + 1, 1'b1);
+    expect_answer(victim + 1, due_of[victim] + second + 2, 1'b1);
+    if (stop_cycles == 0) fail("reads never stopped");
+  endtask
+
+  // A spurious burst starts in the tail cycle of a burst paired in the
+  // window's last cycle. The window has closed, so the read keeps its data.
+  task automatic extra_past_window(int slack);
+    cfg_t c;
+    int   victim;
+    c            = default_cfg();
+    c.rd_slack   = 3'(slack);
+    c.rd_timeout = 8'(16 + slack + 4);
+    start($sformatf("extra_past_window_slack%0d", slack), c);
+    default_phase       = 0;
+    victim              = next_n + 3;
+    delay[victim]       = slack;
+    phase_of[victim]    = 1;
+    extra_at[victim]    = slack + 1;
+    extra_phase[victim] = 2;
+    reads_spaced(8, slack + 4);
+    settle();
+    reads(10, 0);
+    finish_scenario(0, 1);
+    expect_answer(victim, due_of[victim] + slack + 2, 1'b0);
+  endtask
+
+  // One burst at every cycle of the window and on every phase: the answer
+  // carries its data and leaves once the window has closed and the tail has
+  // arrived
+  task automatic window_offsets(int slack);
+    cfg_t c;
+    int   first;
+    int   k;
+    int   p;
+    c          = default_cfg();
+    c.rd_slack = 3'(slack);
+    start($sformatf("window_offsets_slack%0d", slack), c);
+    first = next_n;
+    for (int i = 0; i < 4 * (slack + 1); i++) begin
+      delay[first+i]    = i / 4;
+      phase_of[first+i] = i % 4;
+    end
+    reads_spaced(4 * (slack + 1), 2 * slack + 4);
+    finish_scenario(0, 0);
+    for (int i = 0; i < 4 * (slack + 1); i++) begin
+      int close;
+      int tail;
+      k     = i / 4;
+      p     = i % 4;
+      close = due_of[first+i] + slack;
+      tail  = due_of[first+i] + k + ((p == 0) ? 0 : 1);
+      expect_answer(first + i, ((tail > close) ? tail : close) + 1, 1'b0);
+    end
+  endtask
+
+  // At RD_SLACK 0 an answer leaves in the cycle after the burst's first
+  // beat, or two cycles after it when the burst runs into the next cycle
+  task automatic slack0_timing();
+    int first;
+    for (int p = 0; p < NumPhases; p++) begin
+      start($sformatf("slack0_timing_phase%0d", p), default_cfg());
+      default_phase = p;
+      first         = next_n;
+      reads(16, 0);
+      reads_spaced(8, 3);
+      finish_scenario(0, 0);
+      for (int n = first; n < first + 24; n++) begin
+        expect_answer(n, due_of[n] + ((p == 0) ? 1 : 2), 1'b0);
+      end
+    end
+  endtask
+
   task automatic early_burst();
     start("early", default_cfg());
     default_phase   = 1;
@@ -1002,6 +1194,18 @@ module tb_cpt_mcs_dfi;
     late_burst(4);
     early_burst();
     spurious_bursts();
+
+    // A second start in a read's window
+    for (int slack = 1; slack <= 3; slack++) begin
+      for (int own_at = 1; own_at <= slack; own_at++) begin
+        two_in_window(slack, own_at, $urandom_range(3), 0, 0);
+      end
+      two_in_window(slack, 0, 0, slack, $urandom_range(3));
+      two_in_window(slack, slack - 1, 2, slack, 2);
+      extra_past_window(slack);
+      window_offsets(slack);
+    end
+    slack0_timing();
     malformed_bursts();
     full_queue();
     commands_and_writes(3);
