@@ -249,7 +249,7 @@ commands, so a firmware ``WAIT`` between a level and a command, or between
 two commands, lasts as long at the port as in the unit. The update
 acknowledge waits only for the DFI unit's idle flag, which stays low until
 the last write burst has left ``dfi_wrdata_o`` and the last read has been
-paired. At the end of a window the acknowledge falls in the cycle after the
+answered. At the end of a window the acknowledge falls in the cycle after the
 request, and ``window_o`` keeps the port deselected one cycle longer, so the
 block's first command follows the falling acknowledge by at least a cycle.
 
@@ -282,20 +282,57 @@ cycle ``p`` (on the port in ``p+1``) in cycle ``p + WR_DELAY - 2``, the queue
 answers registered, the encoder registers, and the DFI unit registers the
 burst onto the port in cycle ``p + 1 + WR_DELAY``.
 
-On the read path a burst is paired with the head tag as soon as it lands in
-the head's window, and its answer leaves in the next cycle. That is only
-safe because the windows of the tags in flight never overlap. The picker
-spaces reads so that the window of the tag behind the head opens after the
-head's has closed. A lost head is then found in the last cycle of its window,
-before any burst can land in the next one, and a late burst of it falls in
-the discard time. We chose spacing over holding an answer until the next
-window is decided. With reads in every cycle each window overlaps the next,
-one lost burst shifts every later pairing of the chain, and a held answer
-could only leave once the whole chain had resolved, so no bound on the hold
-exists. The assertions ``WindowsApart``, ``PairOwnWindow`` and
-``LostBeforeNextWindow`` state the rule in the unit and are checked in every
-simulation. ``formal/mcs_pick`` proves the picker's spacing, while
-``formal/mcs_dfi`` does not cover the rule (``doc/known_issues.rst``).
+On the read path a burst is paired with the head tag when its first beat
+lands in the head's window, and the tag leaves the in-flight queue in that
+cycle. That is only safe because the windows of the tags in flight never
+overlap. The picker spaces reads so that the window of the tag behind the
+head opens after the head's has closed, so a burst in the head's window is
+either the head's own or a spurious one. A lost head is then found in the
+last cycle of its window, before any burst can land in the next one, and a
+late burst of it falls in the discard time. We chose spacing over holding an
+answer until the next window is decided. With reads in every cycle each
+window overlaps the next, one lost burst shifts every later pairing of the
+chain, and a held answer could only leave once the whole chain had resolved,
+so no bound on the hold exists.
+
+The answer of a paired tag is held until the tag's own window has closed.
+It waits in the output register ``burst_q`` with valid low, while
+``window_left_q`` counts the cycles of the window still to come. The answer
+leaves in the cycle after ``due + RD_SLACK``, or in the cycle after the
+burst's tail completes if that is later. To keep the hold off the pairing
+path, the release is decided from ``window_left_q`` and the held flag alone.
+Only a burst paired in the last cycle of its window leaves at once, through
+the same compare that finds the window.
+
+Two first beats in one window show that one of the bursts is spurious, and
+nothing on DFI tells which. A start while ``window_left_q`` is not zero
+therefore sends the held answer at once with the time-out status. The start
+counts as a spurious burst, so ``RD_SPURIOUS`` is raised and the path
+resynchronizes as after any other. The head compare would find it spurious
+too, because the next tag is not yet due, but the error does not depend on
+that. The time-out answer leaves a cycle ahead of the first drain answer,
+which keeps the answers in tag order. No other error can come while an
+answer is held, because the next tag's window has not opened
+(``HeldNoResync``).
+
+For example, with ``RD_SLACK`` 3 a read due in cycle 466 has the window 466
+to 469. A burst starting on phase 0 of cycle 466 is paired and held. If no
+other burst starts by cycle 469, ``rd_burst_o`` carries the read's answer
+with that burst's data in cycle 470. If another burst starts in cycle 468,
+the answer is a time-out in cycle 469 and reads stop. A lone burst starting
+on phase 2 of cycle 469 completes in cycle 470 and is answered in cycle 471.
+The hold cannot catch a lost burst whose place is taken by a spurious one
+inside the window, because only one burst arrives.
+
+At ``RD_SLACK`` 0 the window is the due cycle alone, so nothing is held. An
+answer leaves one cycle after a burst that starts on phase 0 and two cycles
+after one that starts on a later phase.
+
+``WindowsApart``, ``PairOwnWindow`` and ``LostBeforeNextWindow`` state the
+spacing rule in the unit, and ``DataAfterWindow``, ``ExtraStartTimeout`` and
+``NoHoldAtSlack0`` state the hold. All are checked in every simulation.
+``formal/mcs_pick`` proves the picker's spacing, while ``formal/mcs_dfi``
+does not cover the rule (``doc/known_issues.rst``).
 
 ECC
 ---

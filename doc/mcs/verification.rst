@@ -98,8 +98,8 @@ model's cases), the picker (a behavioural queue and bank model, every timing,
 first-ready first-come, drains, urgency, slots, and one case per mask that
 the pipeline model needs), the bank unit (260,000 cycles of random legal
 traffic under 13 timing sets), the maintenance unit, the DFI read path (every
-start phase, due windows, lost, late and spurious bursts), ECC, registers,
-response slots and the scrubber. The reference model, the host model and the
+start phase, due windows, lost, late and spurious bursts, two bursts starting
+in one window), ECC, registers, response slots and the scrubber. The reference model, the host model and the
 PHY model have self-tests of their own against stand-ins.
 
 Protocol models
@@ -307,7 +307,7 @@ File                     Lines       Reason
                                      taken by every command.
 ``cpt_mcs_ref.sv``       751         The issue arm of ``since_next`` in the acknowledge
                                      check, a bare ``return`` taken by every command.
-``cpt_mcs_dfi.sv``       571         The collision flag behind ``WrLineSlotFree``, set
+``cpt_mcs_dfi.sv``       616         The collision flag behind ``WrLineSlotFree``, set
                                      only when that assertion fails.
 =======================  ==========  ====================================================
 
