@@ -203,11 +203,6 @@ Weaknesses:
   ``T_REFI`` is longer than the block's.
 * A training request at eight pulled in waits up to ``T_REFI`` cycles for a
   tick, so a PHY grant bound below that gives up the training window.
-* A spurious burst that arrives inside the head tag's window (``due`` to
-  ``due + RD_SLACK``) cannot be told from the head's own burst, so the head
-  is answered with the spurious burst's data. The head's own burst then
-  counts as spurious and resynchronizes the read path, but only after that
-  answer has left. DFI carries nothing that would tell the two apart.
 * A poisoned beat with one more bit flipped can decode as corrected.
 * The reference model finds an injected burst by its data among the states
   the queued writes of its address may give. Two queued writes of one address

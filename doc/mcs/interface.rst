@@ -444,7 +444,10 @@ phases with ``dfi_rddata_valid_i`` high, starting at phase ``p`` of cycle
 ``d`` and running into cycle ``d+1`` when ``p`` is above 0. ``d`` is the
 burst's arrival cycle. Bursts may follow each other with no gap. The DFI unit
 realigns each burst and pairs it with the head tag if ``due <= d <= due +
-RD_SLACK`` (``RD_SLACK`` reset 0).
+RD_SLACK`` (``RD_SLACK`` reset 0). The answer is held until the window has
+closed, so that a second burst in the window can still be seen. The
+response then follows cycle ``due + RD_SLACK`` as it follows the burst at
+``RD_SLACK`` 0, where nothing is held.
 
 Read commands of every kind (host, fill and scrub reads) issue at least
 ``RD_SLACK + 1`` cycles apart. The windows of two reads in flight then never
@@ -458,6 +461,10 @@ Two cases break the pairing:
 
 * A first beat with no tag in flight, or arriving before the head tag's due
   cycle, is a spurious burst (cause ``RD_SPURIOUS``).
+* A second first beat in the window of a tag that is already paired shows
+  that one of the two bursts is spurious, and the block cannot know which.
+  The tag is answered with the time-out status, and the burst counts as
+  spurious (cause ``RD_SPURIOUS``).
 * A head tag whose cycle ``due + RD_SLACK`` passes with no first beat is a
   lost burst (cause ``RD_TIMEOUT``). A late burst is a lost burst, and it is
   also a spurious one only if it arrives after the discard time.
@@ -472,7 +479,10 @@ scrub entry without host bytes retires. Read data is discarded for
 ``RD_LATENCY + RD_SLACK + 4`` so that every burst of an earlier read falls in
 it. Reads resume once the discard time has passed and every tag has been
 answered. ``RD_TIMEOUTS`` counts errors, not tags. No request is left without
-a response, and no read's burst reaches another read.
+a response, and no burst reaches a request other than its own. The one
+exception is a double fault: a read's burst is lost and a spurious burst
+arrives inside that read's window. Only one burst is seen there, so the read
+is answered with the spurious burst's data.
 
 For example, with ``RD_SLACK`` 1 and ``RD_LATENCY`` 16, read A issued in
 cycle 100 is due in cycle 116 and read B can issue in cycle 102 at the
@@ -481,12 +491,9 @@ burst and A is found lost. B's burst arrives in cycle 118 inside the discard
 time and is dropped, and A and B are both answered with the time-out status.
 If A's burst is merely late and arrives in cycle 120, it is dropped in the
 same way, and ``RD_TIMEOUTS`` rises by one for the lost burst and not again.
-
-The read path cannot tell a spurious burst that arrives inside the head
-tag's window from the head's own burst, and pairs it with the head. The
-head's own burst, if it comes, is then a spurious burst and resynchronizes
-the read path, but the head has already been answered with the spurious
-burst's data.
+With ``RD_SLACK`` 3, a read due in cycle 466 has the window 466 to 469. If a
+spurious burst starts in cycle 466 and the read's own burst in cycle 468, the
+second start times the read out, and both bursts are dropped.
 
 ECC
 ---
