@@ -191,6 +191,21 @@ module cpt_mcs_dfi_phy
   int delay_reads[$];
   int spurious_pending = 0;
 
+  // Bursts placed by hand inside the next RD's window, as DRAM clocks from
+  // phase 0 of its due cycle
+  typedef struct {
+    longint   issue;
+    loc_key_t key;
+    longint   due;
+    int       own_offset;  // below 0: no own burst
+    int       decoy_offset;  // below 0: no decoy burst
+    loc_key_t decoy_key;
+  } window_fault_t;
+
+  bit window_armed = 0;
+  window_fault_t window_plan;
+  window_fault_t window_faults[$];
+
   // Victim hunt
   typedef struct {
     longint   issue;
@@ -431,6 +446,17 @@ module cpt_mcs_dfi_phy
   // A burst no read asked for, on the next free slot
   function automatic void spurious_burst();
     spurious_pending++;
+  endfunction
+
+  // The next RD gets its own burst from phase own_phase of cycle due +
+  // own_cycle, and the burst stored at decoy from phase decoy_phase of
+  // cycle due + decoy_cycle. A negative cycle leaves that burst out.
+  function automatic void window_next_read(int own_cycle, int own_phase, addr_t decoy,
+                                           int decoy_cycle, int decoy_phase);
+    window_armed = 1;
+    window_plan.own_offset = own_cycle < 0 ? -1 : 4 * own_cycle + own_phase;
+    window_plan.decoy_offset = decoy_cycle < 0 ? -1 : 4 * decoy_cycle + decoy_phase;
+    window_plan.decoy_key = host_key(decoy);
   endfunction
 
   function automatic void clear_stats();
@@ -687,10 +713,13 @@ module cpt_mcs_dfi_phy
   // ---------------------------------------------------------------------------
 
   function automatic void put_burst(longint arrival, burst_t beats);
-    longint first = 4 * arrival + rd_phase_offset;
+    put_beats(4 * arrival + rd_phase_offset, beats);
+  endfunction
+
+  function automatic void put_beats(longint first, burst_t beats);
     if (first < 4 * (cyc + 1)) begin
-      $error("read burst due in cycle %0d cannot be driven after cycle %0d (rd_latency %0d)",
-             arrival, cyc, rd_latency);
+      $error("read burst from %s cannot be driven after cycle %0d (rd_latency %0d)",
+             clock_text(first), cyc, rd_latency);
       return;
     end
     for (int slot = 0; slot < NumPhases; slot++) begin
@@ -706,6 +735,10 @@ module cpt_mcs_dfi_phy
     burst_t beats = mem.exists(key) ? mem[key] : '0;
     longint arrival = cyc + rd_latency;
     if (hunt_read(key, beats)) return;
+    if (window_armed) begin
+      place_window(key, beats);
+      return;
+    end
     if (drop_reads > 0) begin
       drop_reads--;
       n_dropped++;
@@ -720,6 +753,23 @@ module cpt_mcs_dfi_phy
       last_arrival = arrival;
     end
     put_burst(arrival, beats);
+  endfunction
+
+  function automatic void place_window(loc_key_t key, burst_t beats);
+    window_fault_t fault = window_plan;
+    longint        base;
+    window_armed = 0;
+    fault.issue = cyc;
+    fault.key = key;
+    fault.due = cyc + rd_latency;
+    base = 4 * fault.due;
+    if (fault.decoy_offset >= 0) begin
+      put_beats(base + fault.decoy_offset, mem.exists(fault.decoy_key) ? mem[fault.decoy_key] : '0);
+      n_spurious++;
+    end
+    if (fault.own_offset >= 0) put_beats(base + fault.own_offset, beats);
+    else n_dropped++;
+    window_faults.push_back(fault);
   endfunction
 
   function automatic void schedule_spurious();

@@ -724,6 +724,21 @@ module tb_phy;
     u_phy.spurious_burst();
     wait_until(start + 5);
     if (seen.size() != first_seen + 1) fail("spurious burst");
+
+    // A decoy from phase 2 of the due cycle, the own burst right behind it
+    loc.col = 7'd6;
+    u_phy.poke(u_phy.unmap_addr(loc), pattern(78));
+    u_phy.window_next_read(1, 2, u_phy.unmap_addr(loc), 0, 2);
+    first_seen = seen.size();
+    start = u_phy.cyc + 2;
+    plan(start, RdPhase, CmdRd, loc.bank, 7'd5);
+    wait_until(start + 30);
+    if (seen.size() != first_seen + 2 || seen[first_seen].beats !== pattern(78) ||
+        seen[first_seen].first != 4 * (start + u_phy.rd_latency) + 2 ||
+        seen[first_seen+1].beats !== beats ||
+        seen[first_seen+1].first != 4 * (start + u_phy.rd_latency) + 6 ||
+        u_phy.window_faults[$].due != start + u_phy.rd_latency)
+      fail("decoy and own burst in one window");
     plan(u_phy.cyc + 2, RowPhase, CmdPrea);
     wait_until(u_phy.cyc + 30);
     expect_clean("faults", mark);
