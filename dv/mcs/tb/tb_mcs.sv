@@ -1253,6 +1253,29 @@ module tb_mcs
     u_phy.spurious_burst();
   endtask
 
+  // The next RD's own burst and a decoy burst placed in its window, as cycles
+  // after its due cycle and first-beat phases
+  task automatic phy_window_next_read(int own_cycle, int own_phase, addr_t decoy, int decoy_cycle,
+                                      int decoy_phase);
+    u_phy.window_next_read(own_cycle, own_phase, decoy, decoy_cycle, decoy_phase);
+  endtask
+
+  function automatic int phy_window_count();
+    return u_phy.window_faults.size();
+  endfunction
+
+  function automatic void phy_window_fault(int index, output longint issue, output addr_t addr,
+                                           output longint due);
+    issue = u_phy.window_faults[index].issue;
+    addr = u_phy.unmap_addr(dram_addr_t'(u_phy.window_faults[index].key));
+    due = u_phy.window_faults[index].due;
+  endfunction
+
+  // The reference model's answer for a read of addr; 1 when it allows only that one
+  function automatic bit models_predict(addr_t addr, output data_t data, output rsp_status_e status);
+    return u_host.tlm.predict(addr, data, status);
+  endfunction
+
   // A whole window: request, acknowledge, hold, release (mstr 0: update)
   task automatic phy_window(bit mstr, int unsigned kind, int unsigned hold);
     if (mstr) u_phy.phymstr_window(kind, hold);
@@ -1623,6 +1646,7 @@ module tb_mcs
   `include "test_win_credit.svh"
   `include "test_ack_gap.svh"
   `include "test_rd_slack.svh"
+  `include "test_rd_window.svh"
 
   task automatic finish_test();
     longint errors;
@@ -1733,6 +1757,7 @@ module tb_mcs
   `TB_MCS_TEST("win_credit", test_win_credit())
   `TB_MCS_TEST("ack_gap", test_ack_gap())
   `TB_MCS_TEST("rd_slack", test_rd_slack())
+  `TB_MCS_TEST("rd_window", test_rd_window())
 
 `undef TB_MCS_TEST
 
