@@ -35,6 +35,8 @@ Component                     What it does
                               stores bursts with check bytes; returns read data on any phase;
                               flips bits, drops, delays and invents bursts, and can pick the
                               read to lose or delay from the spacing of the read commands;
+                              places another address's burst and a read's own burst at chosen
+                              phases of that read's window;
                               drives PHY-master and update requests, and on request issues an
                               ACT and its PRE from the acknowledge cycle on
 ``cpt_mcs_apb_bfm``           APB master and the DRAM initialization through the firmware queue
@@ -85,6 +87,21 @@ Tests (``dv/mcs/testlist``)                What they check
                                            after the recovery with their data. ``RD_TIMEOUTS``, the
                                            cause and the DRAM contents are checked too. The ``_0``
                                            lines are controls at ``RD_SLACK`` 0
+``mcs_rd_spurious_window_*``               A burst of another address and the read's own burst, both in
+                                           one read's window (``RD_SLACK`` 1 to 3). The other burst
+                                           starts on every phase of every window cycle but the last, and
+                                           the own burst right behind it, in a later cycle or on phase 3
+                                           of the last one. The read must get ``RspTimeout``,
+                                           ``RD_TIMEOUTS`` must rise by one and ``RD_SPURIOUS`` be
+                                           raised (``RD_TIMEOUT`` not), and the next reads must return
+                                           their data. One case has three reads in flight behind the
+                                           victim, which must get their data or time-out, and two send
+                                           the own burst first, where the victim may get its data or
+                                           time-out. As controls, the own burst alone on a late phase of
+                                           the last or the due cycle is answered ``RspOkay`` with its
+                                           data and raises nothing. ``_3_l23`` runs at ``RD_LATENCY``
+                                           23, ``RDEN_DELAY`` 22 and ``RD_TIMEOUT`` 35, and ``_0`` runs
+                                           the controls alone
 ``mcs_fig_*``                              The targets below
 =========================================  =========================================================
 
