@@ -91,12 +91,11 @@ Tests (``dv/mcs/testlist``)                What they check
                                            one read's window (``RD_SLACK`` 1 to 3). The other burst
                                            starts on every phase of every window cycle but the last, and
                                            the own burst right behind it, in a later cycle or on phase 3
-                                           of the last one. The read must get ``RspTimeout``,
-                                           ``RD_TIMEOUTS`` must rise by one and ``RD_SPURIOUS`` be
-                                           raised (``RD_TIMEOUT`` not), and the next reads must return
-                                           their data. One case has three reads in flight behind the
-                                           victim, which must get their data or time-out, and two send
-                                           the own burst first, where the victim may get its data or
+                                           of the last one. Two cases send the own burst first. The read
+                                           must get ``RspTimeout``, ``RD_TIMEOUTS`` must rise by one and
+                                           ``RD_SPURIOUS`` be raised (``RD_TIMEOUT`` not), and the next
+                                           reads must return their data. One case has three reads in
+                                           flight behind the victim, which must get their data or
                                            time-out. As controls, the own burst alone on a late phase of
                                            the last or the due cycle is answered ``RspOkay`` with its
                                            data and raises nothing. ``_3_l23`` runs at ``RD_LATENCY``

@@ -135,14 +135,8 @@ task automatic rd_window_case(int number, rd_window_case_t w, addr_t pool[$], da
     bit own = r.status == RspOkay && r.data === pool_data[picks[hit_index]];
     bit lost = r.status == RspTimeout && r.data === '0;
     if (lost) timeouts++;
-    case (w.kind)
-      WindowDecoyFirst:
-        if (!lost) tb_fail({stimulus, "; expected RspTimeout, ", rd_window_seen(r, hit)});
-      WindowOwnFirst:
-        if (!lost && !own) tb_fail({stimulus, "; expected its own data or RspTimeout, ", rd_window_seen(r, hit)});
-      default:
-        if (!own) tb_fail({stimulus, "; expected RspOkay with its own data, ", rd_window_seen(r, hit)});
-    endcase
+    if (spurious && !lost) tb_fail({stimulus, "; expected RspTimeout, ", rd_window_seen(r, hit)});
+    if (!spurious && !own) tb_fail({stimulus, "; expected RspOkay with its own data, ", rd_window_seen(r, hit)});
   end
 
   // Followers: own data or time-out
