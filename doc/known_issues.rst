@@ -85,6 +85,13 @@ Top-level tests
   including the restore after a detected error that the specification
   allows. Tests that provoke an error in a group (``top_abort_restore``,
   ``top_refresh_hold_overrun``) switch that report off around the error.
+* Of the top-level tests, only ``top_rec_release_limit_halt`` fails when the
+  command engine's refresh count stops (mutant M34). The recovery routine
+  starts its release poll again on that count, but at ``T_RFC`` 600 the
+  release of ``top_rec_release_800_600_halt`` and ``_retry`` ends within the
+  128 polls without a restart, and in ``top_rec_release_limit_retry`` the
+  retry's request waits for the old window in any case. ``dce_unit`` checks
+  the count itself (M33).
 
 Design
 ------
