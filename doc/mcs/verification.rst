@@ -181,9 +181,11 @@ the two -8 guards in the maintenance unit), and each of those proofs failed.
 Planted faults
 --------------
 
-``dv/mcs/mutants/mutants.tsv`` holds 34 one-line faults drawn with ``shuf``
-across the ten units, at least three in each; ``dv/mcs/mutants/README.rst``
-says how. These are deliberate test bugs, applied to a copy of ``rtl/`` by
+``dv/mcs/mutants/mutants.tsv`` holds 47 one-line faults. 34 were drawn with
+``shuf`` across the ten units, at least three in each, and 13 were placed by
+hand in the DFI unit to put back the read answer that left before its window
+had closed, with its nearest variants. ``dv/mcs/mutants/README.rst`` says how.
+These are deliberate test bugs, applied to a copy of ``rtl/`` by
 ``make mutants`` and run against each row's unit test, and the rows of every
 unit run in CI. A row that survives its test needs a new test or an
 equivalence proof. ``make mutant-proofs``, which ``make mutants`` runs first,
@@ -194,7 +196,7 @@ proof are limited to two, and none is used.
 ==========================================  =============================================
 Result (``make mutants``)                   Rows
 ==========================================  =============================================
-Killed by the row's test                    29
+Killed by the row's test                    42
 Proved equivalent (``make mutant-proofs``)  5 (M06 ref, M13 ecc, M29 queue, M32 picker,
                                             M36 resp)
 Waived                                      0
@@ -204,18 +206,22 @@ M06, M13 and M29 change the reset value of a register whose first value out
 of reset never reaches an output. M32 and M36 change lint sinks that drive
 nothing.
 
-CI must fit in 180 CPU-minutes on two cores. The times below were measured
-around the commands of ``make mutants`` with ``MUTANT_JOBS=3``, on a machine
-shared with other runs: about 9.5 CPU-minutes in all, of which 8.8 for the
-scheduler, mostly in its proofs.
+CI must fit in 180 CPU-minutes on two cores. The first three times below
+were measured around the commands of ``make mutants`` with ``MUTANT_JOBS=3``,
+on a machine shared with other runs. The rows placed by hand later were timed
+on their own, with ``dv/mutants/run_mutants.py --jobs 2`` on a copy of each
+table that holds only them. That comes to about 9.8 CPU-minutes in all, of
+which 9.0 for the scheduler, mostly in its proofs.
 
-=====================================  ===========  ============  ==========
-Part of ``make mutants``               Wall         User          System
-=====================================  ===========  ============  ==========
-Scheduler proofs (5 rows)              212 s        474 s         8 s
-Scheduler rows (34 rows)               16 s         42 s          6 s
-Catalpa-PTS rows (30 rows)             13 s         35 s          5 s
-=====================================  ===========  ============  ==========
+==========================================  ===========  ============  ==========
+Part of ``make mutants``                    Wall         User          System
+==========================================  ===========  ============  ==========
+Scheduler proofs (5 rows)                   212 s        474 s         8 s
+Scheduler rows M01 to M38 (34 rows)         16 s         42 s          6 s
+Catalpa-PTS rows M01 to M32 (30 rows)       13 s         35 s          5 s
+Scheduler rows M39 to M51 (13 rows)         4 s          9 s           1 s
+Catalpa-PTS rows M33 and M34 (2 rows)       3 s          8 s           1 s
+==========================================  ===========  ============  ==========
 
 Integration with Catalpa-PTS
 ----------------------------
