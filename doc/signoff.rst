@@ -10,7 +10,7 @@ macros. We then time the routed design at both corners, prove both netlists
 equal to the RTL and run the synthesized netlist in the simulator from X.
 ``tools/README.rst`` names the tool behind each step.
 
-The design is 80,138 cells after synthesis (``make synth``), and the first full-size run
+The design is 79,984 cells after synthesis (``make synth``), and the first full-size run
 closed, so no reduced-size or per-unit layout was needed.
 
 Targets
@@ -118,40 +118,40 @@ Measured figures
 ----------------
 
 Slack is in ps. Every figure comes from one run of each target on an export
-of commit e5ed726, which holds the RTL of this release. Layout figures come
+of commit f40fbcf, which holds the RTL of this release. Layout figures come
 from one run of ``make pnr``, and the utilisation counts standard cells and
 macros against the core area.
 
 =================================================  ========================  ===================
 Figure                                             Measured                  Measured by
 =================================================  ========================  ===================
-Cells, area after synthesis                        80,138 cells,             ``make synth``
-                                                   13,307.1 µm² with five
+Cells, area after synthesis                        79,984 cells,             ``make synth``
+                                                   13,318.9 µm² with five
                                                    macros
-Setup, slow corner, ideal clock                    +165.5                    ``make synth``
+Setup, slow corner, ideal clock                    +141.0                    ``make synth``
 Hold, fast corner, ideal clock, no wires           +8.1                      ``make synth``
-Setup, slow corner (WC), routed                    +230.9                    ``make pnr``
-Hold, slow corner (WC), routed                     +45.7                     ``make pnr``
-Setup, fast corner (BC), routed                    +370.6                    ``make pnr``
-Hold, fast corner (BC), routed                     +18.3                     ``make pnr``
-Recovery and removal, WC                           +1,701.3 and +152.9       ``make pnr``
-Recovery and removal, BC                           +2,095.5 and +75.3        ``make pnr``
-``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +383.8                    ``make pnr``
-``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +239.5                    ``make pnr``
+Setup, slow corner (WC), routed                    +177.0                    ``make pnr``
+Hold, slow corner (WC), routed                     +66.5                     ``make pnr``
+Setup, fast corner (BC), routed                    +343.5                    ``make pnr``
+Hold, fast corner (BC), routed                     +20.9                     ``make pnr``
+Recovery and removal, WC                           +1,687.7 and +148.2       ``make pnr``
+Recovery and removal, BC                           +2,107.3 and +68.4        ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, max, WC     +390.0                    ``make pnr``
+``dfi_mc_cmd_i`` to ``dfi_phy_cmd_o``, min, BC     +239.4                    ``make pnr``
 Design-rule violations (router, final check)       0 and 0                   ``make pnr``
 Unrouted nets, wiring faults, antenna              0                         ``make pnr``
 Utilisation                                        48.1%                     ``make pnr``
-Cells and area after layout                        93,037 standard cells     ``make pnr``
-                                                   (12,493.6 µm²),
+Cells and area after layout                        92,861 standard cells     ``make pnr``
+                                                   (12,476.5 µm²),
                                                    1,755.6 µm² of macros,
-                                                   die 31,044.0 µm²
+                                                   die 31,070.8 µm²
 Synthesized netlist against RTL                    equivalent                ``make equiv``
 Routed netlist against RTL                         equivalent                ``make equiv``
 Netlist with one gate changed against RTL          not equivalent, a         ``make equiv-diff``
                                                    witness of one frame
                                                    at ``prdata_o[3]``, the
                                                    changed cell named,
-                                                   443 s
+                                                   459 s
 Gate-level tests passed from X, with every         4 of 4                    ``make gls``
 control output known after reset
 Gate-level tests passed on the routed netlist      4 of 4                    ``make gls`` with
