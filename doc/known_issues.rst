@@ -151,8 +151,9 @@ Checks not run:
   runs outside CI too.
 * The gate-level runs of ``make gls-mcs`` are untimed (no SDF) and use the
   typical cell models, so timing rests on the static timing of
-  ``make synth-mcs`` and ``make pnr-mcs``. They run the synthesized netlist.
-  The routed netlist is not run, and rests on its equivalence proof.
+  ``make synth-mcs`` and ``make pnr-mcs``. They run the synthesized netlist
+  unless ``MCS_GLS_NETLIST`` names the routed one, which was run that way
+  for the release.
   ``mcs_fig_refresh`` counts 100 tREFI there instead of 1,000. The X
   check covers control outputs only, and data is judged by the reference
   model alone.
@@ -197,11 +198,13 @@ Failing tests and missed targets:
 
 Weaknesses:
 
-* ``make synth-mcs`` meets setup by only 13.5 ps at the slow corner, and by
-  10.3 ps with estimated layout wires. The margin moves by tens of ps with
-  unrelated RTL changes, and the path from the maintenance unit's
-  ``hold_q`` through the picker into ``u_bank.quiet_o`` has missed more than
-  once. The routed figures are in ``doc/mcs/signoff.rst``.
+* ``make synth-mcs`` meets setup by 95.7 ps at the slow corner, but only by
+  8.8 ps with estimated layout wires. The margin moves by tens of ps with
+  unrelated RTL changes (a first form of the DFI unit's held read answer
+  missed by 18.2 ps and another by 376 ps, both on paths outside that unit),
+  and the path from the maintenance unit's ``hold_q`` through the picker into
+  ``u_bank.quiet_o`` has missed more than once. The routed figures are in
+  ``doc/mcs/signoff.rst``.
 * The refresh credit matches the DRAM's own count only if the DRAM starts
   counting at the block's first refresh after ``INIT_DONE``. A firmware REF
   between the initialization ZQCL and ``INIT_DONE``, or a count restarted by

@@ -74,9 +74,13 @@ The maintenance unit times the PHY-master acknowledge from a run of the bank
 unit's ``quiet_o`` over cycles that issue nothing. It reads that condition
 from ``fresh_q``, a flop of its own, because a load on ``hold_q`` lengthened
 the path from ``hold_q`` through the picker into ``quiet_o``. The picker's
-read spacing adds only a mask flop to stage 2. The worst path now runs from
-the firmware queue's count through the hold into a performance counter of
-the register block, with 13.5 ps to spare.
+read spacing adds only a mask flop to stage 2. The DFI unit holds a paired
+read answer in its output register and decides the release from two flops
+of its own, so no DFI endpoint is among the 200 worst. The worst path runs
+from the firmware queue's count through the hold into a performance counter
+of the register block, with 95.7 ps to spare. Small RTL changes elsewhere
+move this figure by tens of picoseconds either way, because synthesis trades
+slack for area against its own layout estimate.
 
 Layout
 ------
@@ -136,37 +140,35 @@ Measured figures
 ----------------
 
 Every figure below comes from one run of each target on an export of commit
-de54531, so that no change in progress in the work tree could reach the runs.
-The picker's read spacing then moved within its file with no change of logic,
-and ``make equiv-mcs`` proved both netlists equal to the RTL of commit
-e365fa0, which holds the release's RTL. Slack is in ps. The targets are those of the block: one
+9638bc1, which holds the release's RTL, so that no change in progress in the
+work tree could reach the runs. Slack is in ps. The targets are those of the block: one
 400 MHz clock at the ASAP7 slow corner, met with the response array on
 macros, and a layout that is routed and clean.
 
 =================================================  ==========  =========================  ==========================
 Figure                                             Target      Measured                   Measured by
 =================================================  ==========  =========================  ==========================
-Setup, slow corner, ideal clock                    ≥ 0         +13.5                      ``make synth-mcs``
-Setup with estimated layout wires                  ≥ 0         +10.3                      ``make synth-mcs``
-Hold, fast corner, ideal clock, no wires           ≥ 0         +12.6                      ``make synth-mcs``
-Cells, area after synthesis                        —           110,897 cells,             ``make synth-mcs``
-                                                               16,759.2 µm², of which
+Setup, slow corner, ideal clock                    ≥ 0         +95.7                      ``make synth-mcs``
+Setup with estimated layout wires                  ≥ 0         +8.8                       ``make synth-mcs``
+Hold, fast corner, ideal clock, no wires           ≥ 0         +11.5                      ``make synth-mcs``
+Cells, area after synthesis                        —           111,667 cells,             ``make synth-mcs``
+                                                               16,820.3 µm², of which
                                                                six macros 494.5 µm²
-Flops, latches                                     —           18,161, 0                  ``make synth-mcs``
-Setup, slow corner (WC), routed                    ≥ 0         +374.7                     ``make pnr-mcs``
-Hold, slow corner (WC), routed                     ≥ 0         +54.3                      ``make pnr-mcs``
-Setup, fast corner (BC), routed                    ≥ 0         +982.4                     ``make pnr-mcs``
-Hold, fast corner (BC), routed                     ≥ 0         +17.4                      ``make pnr-mcs``
-Recovery and removal, WC                           ≥ 0         +1,665.8 and +217.9        ``make pnr-mcs``
-Recovery and removal, BC                           ≥ 0         +2,075.1 and +99.4         ``make pnr-mcs``
+Flops, latches                                     —           18,165, 0                  ``make synth-mcs``
+Setup, slow corner (WC), routed                    ≥ 0         +291.1                     ``make pnr-mcs``
+Hold, slow corner (WC), routed                     ≥ 0         +59.4                      ``make pnr-mcs``
+Setup, fast corner (BC), routed                    ≥ 0         +955.8                     ``make pnr-mcs``
+Hold, fast corner (BC), routed                     ≥ 0         +18.8                      ``make pnr-mcs``
+Recovery and removal, WC                           ≥ 0         +1,329.0 and +126.0        ``make pnr-mcs``
+Recovery and removal, BC                           ≥ 0         +1,892.9 and +56.0         ``make pnr-mcs``
 Design-rule violations (router, final check)       0           0 and 0                    ``make pnr-mcs``
 Unrouted nets, wiring faults, antenna              0           0                          ``make pnr-mcs``
 Macros placed                                      6           6                          ``make pnr-mcs``
-Cells and area after layout                        —           135,040 standard cells     ``make pnr-mcs``
-                                                               (18,055.1 µm²),
+Cells and area after layout                        —           136,490 standard cells     ``make pnr-mcs``
+                                                               (18,171.9 µm²),
                                                                612.9 µm² of macros,
-                                                               die 39,070.7 µm²
-Utilisation                                        —           49.9%                      ``make pnr-mcs``
+                                                               die 39,209.5 µm²
+Utilisation                                        —           50.0%                      ``make pnr-mcs``
 Synthesized netlist against RTL                    equivalent  equivalent                 ``make equiv-mcs``
 Routed netlist against RTL                         equivalent  equivalent                 ``make equiv-mcs``
 Netlist with one gate changed against RTL          different   not equivalent, a witness  ``make equiv-diff-mcs``
@@ -186,7 +188,7 @@ macro.
 On a shared machine with four cores for the layout and two threads for each
 proof, ``make pnr-mcs`` took about 12 minutes with synthesis, the two proofs
 of ``make -j2 equiv-mcs`` about 3 minutes together and
-``make equiv-diff-mcs`` 746 s. An earlier changed-netlist check, on a heavily
+``make equiv-diff-mcs`` 524 s. An earlier changed-netlist check, on a heavily
 loaded machine, took 1,783 s of the checker's 1,800 s budget.
 
 Gate-level runs
@@ -229,25 +231,26 @@ outputs on a nonzero count of edges and unknown ones on none.
 =================================================  ==========================  ======================================
 Figure                                             Measured                    Measured by
 =================================================  ==========================  ======================================
-Gate-level tests passed from X                     79 of 80, and               ``make gls-mcs``
+Gate-level tests passed from X                     84 of 85, and               ``make gls-mcs``
                                                    ``mcs_s2_four_misses``
                                                    fails as it does on the
                                                    RTL (known issue)
-Control outputs known from the first reset         on 2,538,755 edges, and     ``make gls-mcs``
+Control outputs known from the first reset         on 2,570,840 edges, and     ``make gls-mcs``
                                                    unknown on none
-Testbench lines that differ from the RTL's         none in 80 tests (counts,   ``make gls-mcs``, and the RTL
+Testbench lines that differ from the RTL's         none in 85 tests (counts,   ``make gls-mcs``, and the RTL
                                                    figures, notes with         run of the same lines
                                                    cycle numbers)
-Wall time, four jobs                               470 s, with the netlist     ``make -o synth-mcs gls-mcs``
+Wall time, four jobs                               432 s, with the netlist     ``make -o synth-mcs gls-mcs``
                                                    of ``make pnr-mcs``
 =================================================  ==========================  ======================================
 
-The run took the netlist that ``make pnr-mcs`` synthesized at commit de54531,
-with the testbench of commit e365fa0. The RTL run for the comparison took the
+The run took the netlist that ``make pnr-mcs`` synthesized at commit 9638bc1,
+with the testbench of commit 5d13563. The RTL run for the comparison took the
 same list with ``dv/mcs/tb/tb.f`` and the same seeds, and the lines of the
-testbench, the PHY model and the host model matched in all 80 tests. The
-routed netlist has not been run, since both netlists are proved equal to the
-RTL.
+testbench, the PHY model and the host model matched in all 85 tests. The
+routed netlist, run the same way with ``MCS_GLS_NETLIST``, gave the same
+results: 84 of 85 and the known failure, the same count of edges with every
+control output known, and the same testbench lines in all 85 tests (354 s).
 
 Not run
 -------
