@@ -5,8 +5,10 @@
 // through the encoder, and read enables follow each read command. Read bursts
 // may start on any phase, so we realign them and pair each with the oldest
 // tag in flight when it lands in that tag's due window, which the picker keeps
-// clear of every other tag's window. A lost, late or spurious burst stops
-// reads, answers every tag in flight with a time-out and discards read data.
+// clear of every other tag's window. The answer waits until the window has
+// closed, and a second burst starting in it times the tag out, because one of
+// the two is spurious. A lost, late or spurious burst stops reads, answers
+// every tag in flight with a time-out and discards read data.
 
 module cpt_mcs_dfi
   import cpt_mcs_pkg::*;
@@ -63,6 +65,7 @@ module cpt_mcs_dfi
   localparam int unsigned PhaseIdxW = $clog2(NumPhases);
   localparam int unsigned PhaseCntW = PhaseIdxW + 1;
   localparam int unsigned TimeoutW = $bits(cfg_i.rd_timeout);
+  localparam int unsigned SlackW = $bits(cfg_i.rd_slack);
 
   // Due cycles are kept modulo 2^DueW. A head tag is compared only while it
   // lies between RD_LATENCY + 1 cycles ahead and RD_SLACK cycles behind, well
@@ -386,6 +389,13 @@ module cpt_mcs_dfi
   rd_burst_t                   burst_d;
   rd_burst_t                   burst_q;
 
+  // Answer held until its window closes
+  logic                        extra_start;
+  logic                        held_d;
+  logic                        held_q;
+  logic        [   SlackW-1:0] window_left_d;
+  logic        [   SlackW-1:0] window_left_q;
+
   // Resynchronization
   logic                        resync_q;
   logic                        resync_d;
@@ -448,40 +458,61 @@ module cpt_mcs_dfi
     end
   end
 
+  // window_left_q counts the cycles of the last paired tag's window still to
+  // come, this one included. A start in them is a second burst in that
+  // window, so one of the two is spurious and the tag times out.
+  assign extra_start = accept && start_found && window_left_q != '0;
+
   // Pairing with the head tag and the two read path errors. A burst with a
   // hole in its phases cannot be paired either, so we count it as spurious.
+  // The head compare finds an extra start spurious as well, since the next
+  // tag is not yet due, but we do not rely on it for the error.
   assign spurious  = accept && start_found && (!head_valid || head_early);
   assign lost      = accept && head_valid && (head_past || (head_last && !start_found));
   assign malformed = accept && ((tail_busy && !tail_whole) || (start_found && !start_whole));
-  assign error     = spurious || lost || malformed;
+  assign error     = spurious || lost || malformed || extra_start;
   assign pair      = accept && start_found && head_valid && head_in_window && !error;
   assign drain     = resync_q && head_valid;
   assign pop       = pair || drain;
 
+  // A paired answer waits in burst_q with valid low until its window has
+  // closed. An extra start sends it at once as a time-out, ahead of the drain.
   always_comb begin
-    burst_d     = '0;
-    carry_cnt_d = '0;
-    carry_tag_d = carry_tag_q;
+    burst_d       = '0;
+    carry_cnt_d   = '0;
+    carry_tag_d   = carry_tag_q;
+    held_d        = 1'b0;
+    window_left_d = '0;
 
     if (tail_busy) begin
       // A burst paired in an earlier cycle ends here, even in an error cycle
-      burst_d.valid   = 1'b1;
       burst_d.tag     = carry_tag_q;
-      burst_d.timeout = !tail_whole;
-      if (tail_whole) begin
+      burst_d.timeout = !tail_whole || extra_start;
+      burst_d.valid   = burst_d.timeout || window_left_q <= SlackW'(1);
+      if (!burst_d.timeout) begin
         burst_d.beats = aligned;
       end
+    end else if (held_q) begin
+      burst_d.timeout = extra_start;
+      burst_d.valid   = extra_start || window_left_q == SlackW'(1);
     end else if (drain) begin
       burst_d.valid   = 1'b1;
       burst_d.timeout = 1'b1;
       burst_d.tag     = head.tag;
     end
 
+    if ((tail_busy || held_q) && !burst_d.valid) begin
+      held_d        = 1'b1;
+      window_left_d = window_left_q - SlackW'(1);
+    end
+
     if (pair) begin
+      window_left_d = cfg_i.rd_slack - SlackW'(due_diff);
       if (start_phase == '0) begin
-        burst_d.valid = 1'b1;
+        burst_d.valid = head_last;
         burst_d.tag   = head.tag;
         burst_d.beats = aligned;
+        held_d        = !head_last;
       end else begin
         carry_cnt_d = PhaseCntW'(NumPhases) - PhaseCntW'(start_phase);
         carry_tag_d = head.tag;
@@ -508,24 +539,37 @@ module cpt_mcs_dfi
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      carry_cnt_q   <= '0;
-      carry_q       <= '0;
-      carry_tag_q   <= '0;
-      burst_q       <= '0;
-      resync_q      <= 1'b0;
-      discard_q     <= '0;
-      ev_timeout_q  <= 1'b0;
-      ev_spurious_q <= 1'b0;
+      carry_cnt_q     <= '0;
+      carry_q         <= '0;
+      carry_tag_q     <= '0;
+      burst_q         <= '0;
+      held_q          <= 1'b0;
+      window_left_q   <= '0;
+      resync_q        <= 1'b0;
+      discard_q       <= '0;
+      ev_timeout_q    <= 1'b0;
+      ev_spurious_q   <= 1'b0;
     end else begin
-      carry_cnt_q   <= carry_cnt_d;
-      carry_tag_q   <= carry_tag_d;
-      burst_q       <= burst_d;
-      resync_q      <= resync_d;
-      discard_q     <= discard_d;
-      ev_timeout_q  <= lost;
-      ev_spurious_q <= spurious || (malformed && !lost);
+      carry_cnt_q     <= carry_cnt_d;
+      carry_tag_q     <= carry_tag_d;
+      burst_q.valid   <= burst_d.valid;
+      burst_q.timeout <= burst_d.timeout;
+      held_q          <= held_d;
+      window_left_q   <= window_left_d;
+      resync_q        <= resync_d;
+      discard_q       <= discard_d;
+      ev_timeout_q    <= lost;
+      ev_spurious_q   <= spurious || extra_start || (malformed && !lost);
       if (pair) begin
         carry_q <= carry_d;
+      end
+
+      // A held answer keeps its tag and beats, and a time-out clears the beats
+      if (!held_q) begin
+        burst_q.tag <= burst_d.tag;
+      end
+      if (!held_q || extra_start) begin
+        burst_q.beats <= burst_d.beats;
       end
     end
   end
@@ -550,7 +594,7 @@ module cpt_mcs_dfi
     end
   end
 
-  assign rd_pending = |rden_line_q || head_valid || tail_busy || resync_q;
+  assign rd_pending = |rden_line_q || head_valid || tail_busy || held_q || resync_q;
   assign idle_o     = !wr_pending && !rd_pending;
 
   // Configuration fields of other units
@@ -601,7 +645,7 @@ module cpt_mcs_dfi
   `CPT_MCS_ASSERT(TimeoutNoData, rd_burst_o.valid && rd_burst_o.timeout |-> rd_burst_o.beats == '0)
 
   // Reads resume only with every tag answered
-  `CPT_MCS_ASSERT(ResumeEmpty, $fell(resync_q) |-> count_q == '0 && !tail_busy)
+  `CPT_MCS_ASSERT(ResumeEmpty, $fell(resync_q) |-> count_q == '0 && !tail_busy && !held_q)
 
   // No burst in progress across a resynchronization
   `CPT_MCS_ASSERT(NoCarryInResync, resync_q |-> !tail_busy)
@@ -664,9 +708,42 @@ module cpt_mcs_dfi
   `CPT_MCS_ASSERT(PopInOrder, pop |-> head.tag == sent_q[sent_pop_q])
   `CPT_MCS_ASSERT(PairInWindow, pair |-> pair_age <= DueW'(cfg_i.rd_slack))
 
+  // A data answer leaves in the cycle after due + RD_SLACK, or a cycle later
+  // when its tail completes after the window
+  logic [DueW-1:0] answer_age;
+
+  assign answer_age = sent_cycle_q - sent_due_q[sent_answer_q];
+
+  `CPT_MCS_ASSERT(DataAfterWindow,
+                  rd_burst_o.valid && !rd_burst_o.timeout |->
+                  answer_age == DueW'(cfg_i.rd_slack) + DueW'(1) ||
+                  answer_age == DueW'(cfg_i.rd_slack) + DueW'(2) && $past(tail_busy))
+
+  // An extra start in a paired tag's window answers it with a time-out in the
+  // next cycle and resynchronizes as for any spurious burst. With the windows
+  // apart, the head compare agrees that the start is spurious.
+  `CPT_MCS_ASSERT(ExtraStartTimeout, extra_start |=> rd_burst_o.valid && rd_burst_o.timeout)
+  `CPT_MCS_ASSERT(ExtraStartEvent, extra_start |=> ev_rd_spurious_o && resync_q)
+  `CPT_MCS_ASSERT(ExtraStartSpurious, extra_start |-> spurious || malformed)
+
+  // A held answer is the only one on its way, inside its own window, and with
+  // the windows apart no error but an extra start comes while it is held
+  `CPT_MCS_ASSERT(HeldAlone, held_q |-> !tail_busy && window_left_q != '0)
+  `CPT_MCS_ASSERT(HeldNoResync, held_q |-> !resync_q)
+  `CPT_MCS_ASSERT(PairAfterClose, pair |-> window_left_q == '0)
+
+  // At RD_SLACK 0 nothing is held: an answer leaves in the cycle after its
+  // pair, or two cycles after it when the burst has a tail
+  `CPT_MCS_ASSERT(NoHoldAtSlack0, cfg_i.rd_slack == '0 |-> !held_q)
+  `CPT_MCS_ASSERT(Slack0Answer,
+                  pair && cfg_i.rd_slack == '0 && start_phase == '0 |=> rd_burst_o.valid)
+  `CPT_MCS_ASSERT(Slack0TailAnswer,
+                  pair && cfg_i.rd_slack == '0 && start_phase != '0 |=> ##1 rd_burst_o.valid)
+
   // The tag behind the head: its window opens only after the head's has
-  // closed, so a burst in the head's window is the head's own, and the head's
-  // loss is found before a late burst of it could reach the next window.
+  // closed, so a burst in the head's window is the head's own or a spurious
+  // one, and the head's loss is found before a late burst of it could reach
+  // the next window.
   logic [DueW-1:0] second_due;
   logic            second_valid;
   logic [DueW-1:0] second_gap;
@@ -696,6 +773,19 @@ module cpt_mcs_dfi
   `CPT_MCS_COVER(LostBurst, lost)
   `CPT_MCS_COVER(SpuriousBurst, spurious)
   `CPT_MCS_COVER(DrainAnswer, drain)
+
+  // Extra starts by their cycle in the window, counted from the due cycle
+  logic [SlackW-1:0] extra_offset;
+
+  assign extra_offset = cfg_i.rd_slack + SlackW'(1) - window_left_q;
+
+  `CPT_MCS_COVER(ExtraStartDue1, extra_start && extra_offset == SlackW'(1))
+  `CPT_MCS_COVER(ExtraStartDue2, extra_start && extra_offset == SlackW'(2))
+  `CPT_MCS_COVER(ExtraStartDue3, extra_start && extra_offset == SlackW'(3))
+  `CPT_MCS_COVER(ExtraStartLast, extra_start && window_left_q == SlackW'(1))
+  `CPT_MCS_COVER(ExtraStartOnTail, extra_start && tail_busy)
+  `CPT_MCS_COVER(HeldData, held_q && burst_d.valid && !burst_d.timeout)
+  `CPT_MCS_COVER(TailHeld, tail_busy && held_d)
 `endif
 
 endmodule
