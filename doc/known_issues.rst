@@ -236,7 +236,7 @@ Weaknesses:
   command to be gone from its entry in the next cycle. An entry picked again
   two or more cycles later is therefore not excluded by the proof.
 * The DFI unit's proof (``formal/mcs_dfi``) limits ``RD_LATENCY`` to 40 and
-  ``RD_SLACK`` to 2. It does not show that a head tag whose window has
+  ``RD_SLACK`` to 3. It does not show that a head tag whose window has
   passed always starts a resynchronization, nor that the windows of two
   reads in flight never overlap, so that a burst pairs only with its own
   read. Both need an invariant over every tag in the queue. With such an
@@ -244,6 +244,15 @@ Weaknesses:
   finish in 25 minutes. The unit's assertions (``WindowsApart``,
   ``PairOwnWindow``, ``LostBeforeNextWindow``) check the rule in simulation,
   and ``formal/mcs_pick`` proves the spacing.
+* The answer order is proved only at ``RD_SLACK`` 0. Above it a held answer
+  must be shown to leave before the next head's window ends, which needs the
+  dues of every tag in order, and that induction did not finish in 15
+  minutes.
+* The read window rule is checked by the bounded ``window`` task of
+  ``formal/mcs_dfi``, not proved. It runs 20 cycles from reset at
+  ``RD_LATENCY`` 4, so it checks no other latency, holds only a few reads in
+  flight at a time, and reaches a read after a resynchronization only when
+  the error comes early and ``RD_SLACK`` is small.
 * The intake and queue proof of ``make formal`` (``formal/mcs_queue``) holds
   for two burst addresses, byte masks in two halves and at most three read
   and three write entries in use, so it never reaches a full queue or the

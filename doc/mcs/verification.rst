@@ -119,7 +119,8 @@ Proofs
 
 ``make formal`` runs five SymbiYosys harnesses of the scheduler beside
 Catalpa-PTS's, each a ``prove`` task by k-induction and a ``cover`` task that
-shows the harness reaches the states the properties are about. A task that
+shows the harness reaches the states the properties are about. The DFI
+harness also has a bounded ``window`` task, described below. A task that
 ends undecided or by time-out (900 s) fails the target. Every proved property
 is also a concurrent assertion in its unit, so the simulator checks it in
 every test. Each harness states its assumptions and reductions in its
@@ -137,8 +138,9 @@ Harness                What is proved                                           
                        only with a free slot; read commands of every kind more
                        than ``RD_SLACK`` cycles apart
 ``formal/mcs_dfi``     The in-flight tag queue never overflows or pops when     8       36
-                       empty, every answer is the oldest unanswered tag, and a
-                       burst pairs only inside its head's due window
+                       empty, a burst pairs only inside its head's due
+                       window, and at ``RD_SLACK`` 0 every answer is the
+                       oldest unanswered tag
 ``formal/mcs_queue``   No dependency on an issued entry, no write while its     4       20
                        fill is in flight, write entries free and take their
                        data in issue order, issues and retires in chain order
@@ -161,6 +163,25 @@ Each harness was checked against faults planted in a copy of its unit (a
 missing timing term or mask in the picker, a shifted head pointer in the DFI
 unit, a dependency on a picked write and a fill-time release in the queue,
 the two -8 guards in the maintenance unit), and each of those proofs failed.
+
+The DFI harness's ``window`` task checks the read window rule at the ports.
+It is a bounded check, not a proof. The solver picks one read, and the
+harness counts the first beats that land in that read's window and keeps the
+data of the first one. The read may be answered with data only when exactly
+one first beat arrived, only with that burst's data, and only in the cycle
+after ``due + RD_SLACK`` (a cycle later when the tail arrives after the
+window). A single whole burst with no resynchronization must be answered
+then. A time-out answer needs a resynchronization, and a second first beat in
+the window raises the spurious event and ``resync_o`` in the next cycle. The
+task also checks the answer order at every ``RD_SLACK``. It runs 20 cycles
+from reset at ``RD_LATENCY`` 4 and ``RD_SLACK`` 0 to 3, which at ``RD_SLACK``
+3 covers three reads in a row, each with its window and answer, and the start
+of a resynchronization. It assumes the picker's read spacing, which
+``formal/mcs_pick`` proves. On the unit as it was before answers were held,
+the task fails at step 7, where a read is answered inside its own window.
+PDR did not close the window rule in 15 minutes, and k-induction did not
+close the order of dues that the answer order needs above ``RD_SLACK`` 0, so
+the ``prove`` task proves the answer order at ``RD_SLACK`` 0 only.
 
 Planted faults
 --------------
