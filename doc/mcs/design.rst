@@ -331,8 +331,9 @@ after one that starts on a later phase.
 ``WindowsApart``, ``PairOwnWindow`` and ``LostBeforeNextWindow`` state the
 spacing rule in the unit, and ``DataAfterWindow``, ``ExtraStartTimeout`` and
 ``NoHoldAtSlack0`` state the hold. All are checked in every simulation.
-``formal/mcs_pick`` proves the picker's spacing, while ``formal/mcs_dfi``
-does not cover the rule (``doc/known_issues.rst``).
+``formal/mcs_pick`` proves the picker's spacing, and the ``window`` task of
+``formal/mcs_dfi`` checks the hold to a bounded depth
+(``doc/mcs/verification.rst``).
 
 ECC
 ---

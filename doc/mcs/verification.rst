@@ -170,9 +170,9 @@ Harness                What is proved                                           
                        ticks and paid refreshes; REF, MRS and ZQ only with
                        every bank closed; the PHY-master acknowledge first
                        high at least T + 1 cycles of ``dfi_cmd_o`` after the
-                       command that each bank timing T covers; a training acknowledge
-                       only at a credit from -7 to 0; ticks dropped only in a
-                       training window
+                       command that each bank timing T covers; a training
+                       acknowledge only at a credit from -7 to 0; ticks
+                       dropped only in a training window
 =====================  =======================================================  ======  ======
 
 Each harness was checked against faults planted in a copy of its unit (a
