@@ -134,7 +134,7 @@ Checks not run:
   line numbers: the bare ``return`` arms of ``cpt_mcs_resp.sv`` (66, 70-72),
   ``cpt_mcs_pick.sv`` (612) and ``cpt_mcs_ref.sv`` (751), which Verilator
   does not count, and the assertion-only collision flag of
-  ``cpt_mcs_dfi.sv`` (571). An edit above those lines must move them.
+  ``cpt_mcs_dfi.sv`` (615). An edit above those lines must move them.
 * ``make coverage`` runs 26 of the scheduler's tests. The others are in
   ``dv/coverage/skip``, drawn by ``dv/coverage/redundant.py`` from one run, so
   an RTL change can leave a point that only a skipped test hit, and the list

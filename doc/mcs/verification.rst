@@ -350,7 +350,7 @@ File                     Lines       Reason
                                      taken by every command.
 ``cpt_mcs_ref.sv``       751         The issue arm of ``since_next`` in the acknowledge
                                      check, a bare ``return`` taken by every command.
-``cpt_mcs_dfi.sv``       616         The collision flag behind ``WrLineSlotFree``, set
+``cpt_mcs_dfi.sv``       615         The collision flag behind ``WrLineSlotFree``, set
                                      only when that assertion fails.
 =======================  ==========  ====================================================
 
