@@ -36,6 +36,11 @@ Checks not run
   first clock edge, so the testbenches judge nothing at that edge (models,
   assertions and the ctx checks). A fault that shows only at the first edge
   after power-on is not seen.
+* Synthesis writes its run record, which turns a failing SDC line into a
+  failed run, to ``/synth.run.json`` instead of the build folder, because
+  ``tools/tools.mk`` expands ``SYNTH_OUT`` before the recipe sets it. The
+  check still acts, but two synthesis runs at once share the file, and where
+  the root folder is not writable the run fails.
 * ``make synth`` checks hold on an ideal clock without wires, and reset
   recovery and removal are not timed before placement. ``make pnr`` times
   both after routing. The RAM macro's library has one corner, which is used
@@ -124,7 +129,7 @@ Scheduler
 Checks not run:
 
 * ``make coverage`` gates the scheduler's lines and branches at 90% and needs
-  every ``CPT_MCS_COVER`` hit (all 47 were, at 99.7% of lines and 99.6% of
+  every ``CPT_MCS_COVER`` hit (all 54 were, at 99.7% of lines and 99.6% of
   branches). The maintenance unit is short of full coverage. No test reaches
   lines 245-246 (a refresh paid at the credit floor) and 567 (the default
   arm of the state machine) of ``cpt_mcs_ref.sv``, nor the false arms at 472
@@ -135,15 +140,15 @@ Checks not run:
   ``cpt_mcs_pick.sv`` (612) and ``cpt_mcs_ref.sv`` (751), which Verilator
   does not count, and the assertion-only collision flag of
   ``cpt_mcs_dfi.sv`` (615). An edit above those lines must move them.
-* ``make coverage`` runs 26 of the scheduler's tests. The others are in
+* ``make coverage`` runs 31 of the scheduler's tests. The others are in
   ``dv/coverage/skip``, drawn by ``dv/coverage/redundant.py`` from one run, so
   an RTL change can leave a point that only a skipped test hit, and the list
   must then be drawn again. Lines added to the lists after that drawing run
   under coverage until the next one. ``mcs_fig_refresh`` is left out for its
   cost without its points being measured.
-* ``make coverage`` of both blocks took 69.8 CPU-minutes (38.2 of builds and
-  31.6 of runs) and 615 s of builds and runs in one clean ``.ci/run`` on
-  eight cores, whose whole run took 119.4 CPU-minutes of CI's 180.
+* ``make coverage`` of both blocks took 87.0 CPU-minutes (44.9 of builds and
+  42.1 of runs) and 760 s of builds and runs in one clean ``.ci/run`` on
+  eight cores, whose whole run took 150.9 CPU-minutes of CI's 180.
 * ``make synth-mcs``, ``make pnr-mcs``, ``make equiv-mcs``,
   ``make equiv-diff-mcs`` and ``make model`` run outside CI, so a later RTL
   change is not laid out or proved until someone runs them again

@@ -73,9 +73,9 @@ CPU-minutes (47.2 of builds and 13.8 of runs) and 678 s of builds and runs
 within a clean ``.ci/run`` on eight cores, with the same figures: 97.9% of
 lines and 98.5% of branches for Catalpa-PTS, 99.4% and 99.6% for the
 scheduler, and every cover point of both hit. The test lines added after the
-drawing raise that to 69.8 CPU-minutes (38.2 of builds and 31.6 of runs) and
-615 s, with 97.9% and 98.5% for Catalpa-PTS, 99.7% and 99.6% for the
-scheduler, and every cover point hit (70 and 47). The builds are compiled at ``-O0``
+drawing raise that to 87.0 CPU-minutes (44.9 of builds and 42.1 of runs) and
+760 s, with 97.9% and 98.5% for Catalpa-PTS, 99.7% and 99.6% for the
+scheduler, and every cover point hit (70 and 54). The builds are compiled at ``-O0``
 because ``-O1`` made the scheduler's top-level build five times dearer for
 runs less than twice as fast.
 
@@ -926,7 +926,7 @@ keep their values. ``apb_map`` runs in
 all four builds and checks that the registers of the missing lane and the
 patch window behave as the Register map section says.
 
-The 207 tests of both lists (the assembler's tests run before them) were run
+The 211 tests of both lists (the assembler's tests run before them) were run
 with ``make test`` on the microcode of ``make ucode``, the RTL from its random
-two-state start and the ``_x`` lines from unknown values: all 207 passed, and
+two-state start and the ``_x`` lines from unknown values: all 211 passed, and
 no line is a known failure.

@@ -300,15 +300,13 @@ the scheduler testbenches have none of their own) was never hit. A census
 build of ``cpt_mcs_top`` adds, unhit, the points that no test reaches.
 
 The figures below come from the coverage data of one clean ``.ci/run``,
-with the runs that the skip list leaves in, read again by
-``dv/coverage/report.py`` once the exclusion of ``cpt_mcs_ref.sv`` line 751
-had been added:
+with the runs that the skip list leaves in:
 
 ==========================  =====================  =====================
 File                        Lines                  Branches
 ==========================  =====================  =====================
 ``cpt_mcs_bank.sv``         42 / 42                84 / 84
-``cpt_mcs_dfi.sv``          107 / 107              64 / 64
+``cpt_mcs_dfi.sv``          112 / 112              70 / 70
 ``cpt_mcs_ecc.sv``          29 / 29                34 / 34
 ``cpt_mcs_ecc_dec.sv``      13 / 13                2 / 2
 ``cpt_mcs_ecc_enc.sv``      11 / 11                2 / 2
@@ -322,10 +320,10 @@ File                        Lines                  Branches
 ``cpt_mcs_rst_sync.sv``     1 / 1                  2 / 2
 ``cpt_mcs_scrub.sv``        29 / 29                20 / 20
 ``cpt_mcs_top.sv``          16 / 16                0 / 0
-Scheduler total             1035 / 1038 (99.7%)    516 / 518 (99.6%)
+Scheduler total             1040 / 1043 (99.7%)    522 / 524 (99.6%)
 ==========================  =====================  =====================
 
-All 47 cover points were hit. The maintenance unit keeps the only holes
+All 54 cover points were hit. The maintenance unit keeps the only holes
 (``doc/known_issues.rst``): a refresh paid at the credit floor, a sequence
 that finds CKE low outside a PHY-master window, a window refresh that is not
 yet fresh, and the state machine's default arm.
